@@ -1,0 +1,18 @@
+// re stream tuser
+localparam SLV_RE_USER_W = SLV_SYM_W;
+
+// channel stream tuser
+localparam SLV_CU_ALLOC_LSB = 0;
+localparam SLV_CU_TILE_LSB = SLV_CU_ALLOC_LSB + SLV_ALLOC_W;
+localparam SLV_CU_NVAR_LSB = SLV_CU_TILE_LSB + SLV_TILE_W;
+localparam SLV_CU_SLOT_LSB = SLV_CU_NVAR_LSB + SLV_NVAR_W;
+localparam SLV_CU_SOP_LSB = SLV_CU_SLOT_LSB + SLV_SLOT_W;
+localparam SLV_CH_USER_W = SLV_CU_SOP_LSB + 1;
+
+// llr stream tuser
+localparam SLV_LU_RNTI_LSB = 0;
+localparam SLV_LU_SLOT_LSB = SLV_LU_RNTI_LSB + SLV_RNTI_W;
+localparam SLV_LU_SYM_LSB = SLV_LU_SLOT_LSB + SLV_SLOT_W;
+localparam SLV_LU_TIME_LSB = SLV_LU_SYM_LSB + SLV_SYM_W;
+localparam SLV_LU_ERASE_LSB = SLV_LU_TIME_LSB + SLV_TIME_W;
+localparam SLV_LLR_USER_W = SLV_LU_ERASE_LSB + 1;

@@ -1,0 +1,59 @@
+// register addresses (byte offsets)
+localparam [11:0] SLV_REG_ID = 12'h000;
+localparam [11:0] SLV_REG_SLOT_NEXT = 12'h004;
+localparam [11:0] SLV_REG_ALLOC_COUNT = 12'h008;
+localparam [11:0] SLV_REG_ARM = 12'h00C;
+localparam [11:0] SLV_REG_STATUS = 12'h010;
+localparam [11:0] SLV_REG_IRQ_STATUS = 12'h014;
+localparam [11:0] SLV_REG_IRQ_MASK = 12'h018;
+localparam [11:0] SLV_REG_CNT_CLEAR = 12'h01C;
+localparam [11:0] SLV_REG_CNT_BASE = 12'h040;
+localparam [11:0] SLV_REG_SHADOW_BASE = 12'h100;
+localparam [11:0] SLV_REG_ACTIVE_BASE = 12'h200;
+localparam [11:0] SLV_REG_PENDING_BASE = 12'h300;
+
+localparam [31:0] SLV_ID_VALUE = 32'h534C_0100;
+
+// counters, one word each from SLV_REG_CNT_BASE
+localparam SLV_CNT_INVALID_DESC = 0;
+localparam SLV_CNT_SLOT_SKIPPED = 1;
+localparam SLV_CNT_LATE_CHAN = 2;
+localparam SLV_CNT_TLAST_MISSING = 3;
+localparam SLV_CNT_EARLY_END = 4;
+localparam SLV_CNT_SYM_SEQ = 5;
+localparam SLV_CNT_ERASED_TILE = 6;
+localparam SLV_CNT_TILE_ISSUED = 7;
+localparam SLV_NUM_CNT = 8;
+localparam SLV_CNT_W = 32;
+
+// interrupt status bits
+localparam SLV_IRQ_INVALID_DESC = 0;
+localparam SLV_IRQ_SLOT_SKIPPED = 1;
+localparam SLV_IRQ_LATE_CHAN = 2;
+localparam SLV_IRQ_FRAMING = 3;
+localparam SLV_IRQ_ERASED_TILE = 4;
+localparam SLV_IRQ_COMMIT = 5;
+localparam SLV_NUM_IRQ = 6;
+
+// status fields
+localparam SLV_ST_ARMED = 0;
+localparam SLV_ST_PENDING = 1;
+localparam SLV_ST_ACTIVE = 2;
+localparam SLV_ST_DEFERRED = 3;
+localparam SLV_ST_ACT_SLOT_LSB = 8;
+localparam SLV_ST_PEND_SLOT_LSB = 16;
+localparam SLV_ST_ACT_COUNT_LSB = 24;
+
+// descriptor words, four per entry, 16 bytes apart
+localparam SLV_DW_PER_ENTRY = 4;
+localparam SLV_D0_RNTI_LSB = 0;
+localparam SLV_D0_START_PRB_LSB = 16;
+localparam SLV_D1_PRB_COUNT_LSB = 0;
+localparam SLV_D1_START_SYM_LSB = 16;
+localparam SLV_D1_SYM_COUNT_LSB = 24;
+localparam SLV_D2_DMRS_MASK_LSB = 0;
+localparam SLV_D2_DMRS_MODE_LSB = 16;
+localparam SLV_D2_LAYERS_LSB = 20;
+localparam SLV_D2_MOD_LSB = 24;
+localparam SLV_D3_SCALE_LSB = 0;
+localparam SLV_D3_DEADLINE_LSB = 16;
