@@ -1,0 +1,85 @@
+"""Build and run one cocotb testbench on Verilator with the project's options."""
+
+import os
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+REPO = Path(__file__).resolve().parents[2]
+RTL = REPO / "rtl"
+
+
+def read_filelist(name):
+    """Source paths of an rtl/ file list, relative entries taken from rtl/."""
+    sources = []
+    for line in (RTL / name).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line or line.startswith("+incdir"):
+            continue
+        sources.append(RTL / line)
+    return sources
+
+
+def build_root():
+    return Path(os.environ.get("SLV_BUILD_DIR", REPO / "build")) / "sim"
+
+
+def run(name, toplevel, test_module, module_dir, sources, seed, extra_sources=(), parameters=None,
+        testcase=None, coverage=None, extra_env=None):
+    """Compile `sources` with assertions on and random initial state, then run."""
+    build_dir = build_root() / name
+    if coverage is None:
+        coverage = os.environ.get("SLV_COVERAGE", "0") == "1"
+    build_args = [
+        "--assert",
+        "--x-assign", "unique",
+        "--x-initial", "unique",
+        "-Wno-fatal",
+        "-Wno-DECLFILENAME",
+        "-Wno-UNUSEDSIGNAL",
+        "-Wno-UNUSEDPARAM",
+        "--timing",
+        "-O2",
+    ]
+    if coverage:
+        build_args += ["--coverage-line", "--coverage-user"]
+    runner = get_runner("verilator")
+    runner.build(
+        sources=list(sources) + list(extra_sources),
+        includes=[RTL / "include"],
+        hdl_toplevel=toplevel,
+        build_args=build_args,
+        parameters=parameters or {},
+        build_dir=build_dir,
+        timescale=("1ns", "1ps"),
+        always=True,
+    )
+    env = {"PYTHONPATH": os.pathsep.join([str(REPO / "dv"), str(Path(module_dir))])}
+    env.update(extra_env or {})
+    results = runner.test(
+        test_module=test_module,
+        hdl_toplevel=toplevel,
+        build_dir=build_dir,
+        test_dir=build_dir,
+        seed=seed,
+        testcase=testcase,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        extra_env=env,
+    )
+    check_results(results)
+
+
+def check_results(results_xml):
+    """Fail unless the results file exists and reports at least one test and no failure."""
+    import xml.etree.ElementTree as ET
+
+    path = Path(results_xml)
+    if not path.exists():
+        raise AssertionError(f"no results file {path}")
+    root = ET.parse(path).getroot()
+    cases = list(root.iter("testcase"))
+    if not cases:
+        raise AssertionError("no test ran")
+    failed = [c.get("name") for c in cases if c.find("failure") is not None or c.find("error") is not None]
+    if failed:
+        raise AssertionError("failed: " + ", ".join(failed))
