@@ -6,7 +6,7 @@ from pathlib import Path
 from cocotb_tools.runner import get_runner
 
 REPO = Path(__file__).resolve().parents[2]
-RTL = REPO / "rtl"
+RTL = Path(os.environ.get("SLV_RTL_DIR", REPO / "rtl"))
 
 
 def read_filelist(name):
@@ -44,16 +44,19 @@ def run(name, toplevel, test_module, module_dir, sources, seed, extra_sources=()
     if coverage:
         build_args += ["--coverage-line", "--coverage-user"]
     runner = get_runner("verilator")
-    runner.build(
-        sources=list(sources) + list(extra_sources),
-        includes=[RTL / "include"],
-        hdl_toplevel=toplevel,
-        build_args=build_args,
-        parameters=parameters or {},
-        build_dir=build_dir,
-        timescale=("1ns", "1ps"),
-        always=True,
-    )
+    try:
+        runner.build(
+            sources=list(sources) + list(extra_sources),
+            includes=[RTL / "include"],
+            hdl_toplevel=toplevel,
+            build_args=build_args,
+            parameters=parameters or {},
+            build_dir=build_dir,
+            timescale=("1ns", "1ps"),
+            always=True,
+        )
+    except Exception as error:
+        raise RuntimeError(f"SLV_BUILD_FAILED {name}: {error}") from error
     env = {"PYTHONPATH": os.pathsep.join([str(REPO / "dv"), str(Path(module_dir))])}
     env.update(extra_env or {})
     results = runner.test(

@@ -1,0 +1,49 @@
+SHELL := /bin/bash
+NPROC ?= $(shell nproc)
+BUILD ?= $(CURDIR)/build
+SYNTH_TOP ?= slv_top
+SYNTH_DIR ?= $(BUILD)/synth
+export SLV_BUILD_DIR := $(BUILD)
+
+include tools/tools.mk
+
+VERILATOR_LINT = verilator --lint-only -Wall -Wno-MULTITOP --top-module slv_top -Irtl/include
+SLANG_LINT = slang --top slv_top -Irtl/include --error-limit=50
+
+.PHONY: all ci lint test test-unit test-top elab mutants synth formal clean tools-version
+
+all: lint test elab
+
+ci: lint test elab mutants
+
+lint:
+	$(VERILATOR_LINT) -F rtl/slv_top.f -F rtl/slv_macros.f
+	$(SLANG_LINT) -F rtl/slv_top.f -F rtl/slv_macros.f
+
+test:
+	cd dv && python3 -m pytest -n $(NPROC) -q -rxXs tests
+
+test-unit:
+	cd dv && python3 -m pytest -n $(NPROC) -q -rxXs tests/unit
+
+test-top:
+	cd dv && python3 -m pytest -n $(NPROC) -q -rxXs tests/top
+
+elab:
+	$(ELAB_CMD)
+
+mutants:
+	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.csv --build $(BUILD)/mutants --jobs $(NPROC)
+
+synth:
+	mkdir -p $(SYNTH_DIR)
+	$(SYNTH_CMD) | tee $(SYNTH_DIR)/$(SYNTH_TOP).log
+
+formal:
+	python3 formal/run_formal.py --build $(BUILD)/formal
+
+tools-version:
+	$(TOOLS_VERSION_CMD)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,245 @@
+Salavan-MIMO interface
+======================
+
+All ports are synchronous to ``clk`` except ``rst_n``. The three streams follow
+the AXI4-Stream protocol and the host port follows APB4. Bit fields are given
+as ``[msb:lsb]``. Samples are signed two's complement with 7 fractional bits
+(value = code / 128), in-phase part in the low half of each 32-bit complex
+word and quadrature part in the high half.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - clock, 368.64 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``s_apb_psel``
+     - in
+     - 1
+     - APB select
+   * - ``s_apb_penable``
+     - in
+     - 1
+     - APB enable
+   * - ``s_apb_pwrite``
+     - in
+     - 1
+     - APB write
+   * - ``s_apb_paddr``
+     - in
+     - 12
+     - APB byte address
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     - APB write data
+   * - ``s_apb_pstrb``
+     - in
+     - 4
+     - APB write byte strobes
+   * - ``s_apb_pprot``
+     - in
+     - 3
+     - APB protection, ignored
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - APB read data
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - APB ready, high whenever the ports are enabled
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - APB error response
+   * - ``s_re_tvalid``, ``s_re_tready``
+     - in, out
+     - 1, 1
+     - RE stream handshake
+   * - ``s_re_tdata``
+     - in
+     - 128
+     - one RE: antenna ``a`` at ``[32a+31:32a]``
+   * - ``s_re_tlast``
+     - in
+     - 1
+     - last beat of a symbol (subcarrier 3,275)
+   * - ``s_re_tuser``
+     - in
+     - 4
+     - symbol index 0 to 13
+   * - ``s_ch_tvalid``, ``s_ch_tready``
+     - in, out
+     - 1, 1
+     - channel stream handshake
+   * - ``s_ch_tdata``
+     - in
+     - 128
+     - one row of a tile's channel matrix: layer ``l`` at ``[32l+31:32l]``
+   * - ``s_ch_tlast``
+     - in
+     - 1
+     - last beat of a channel packet
+   * - ``s_ch_tuser``
+     - in
+     - 39
+     - packet fields, see below
+   * - ``m_llr_tvalid``, ``m_llr_tready``
+     - out, in
+     - 1, 1
+     - LLR stream handshake
+   * - ``m_llr_tdata``
+     - out
+     - 128
+     - sixteen 8-bit LLRs, LLR ``k`` at ``[8k+7:8k]``
+   * - ``m_llr_tkeep``
+     - out
+     - 16
+     - valid bytes, the lowest ``n`` bytes of a partial beat
+   * - ``m_llr_tlast``
+     - out
+     - 1
+     - last beat of an allocation in a symbol
+   * - ``m_llr_tuser``
+     - out
+     - 93
+     - beat fields, see below
+   * - ``slot_strobe``
+     - in
+     - 1
+     - one-cycle pulse at the start of every slot
+   * - ``symbol_strobe``
+     - in
+     - 1
+     - one-cycle pulse at the start of every symbol
+   * - ``time_count``
+     - in
+     - 64
+     - radio time count, latched at every symbol strobe
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, the OR of the unmasked interrupt status bits
+
+Reset
+-----
+
+While ``rst_n`` is low, and until the fourth rising edge of ``clk`` after
+``rst_n`` rises, ``s_apb_pready``, ``s_re_tready``, ``s_ch_tready`` and
+``m_llr_tvalid`` are low, so no port accepts or offers a transfer. The first
+transfer can complete on that fourth edge. An APB access that is in progress
+when ``rst_n`` falls is abandoned.
+
+Radio timer
+-----------
+
+``symbol_strobe`` marks the start of each of the 14 symbols of a slot, and
+``slot_strobe`` marks the start of a slot. The slot strobe coincides with the
+strobe of symbol 0. Symbol ``k`` of a slot is expected on the RE stream after
+its strobe and before the next one. The detector counts strobes, not cycles,
+so a test may use a shortened symbol period as long as a symbol's REs fit in
+it. ``time_count`` is sampled on the edge that samples ``symbol_strobe`` high,
+and the value becomes the timestamp in TUSER of every LLR beat of that symbol.
+
+RE stream
+---------
+
+The RE stream carries every subcarrier (0 to 3,275) of every symbol in
+increasing order, one subcarrier per beat. TUSER holds the symbol index and
+must be constant over a symbol. TLAST marks subcarrier 3,275. TREADY is low for
+a symbol's first beat until the symbol may start (see the specification,
+section Symbol framing), for the beat that completes a tile until the tile can
+be issued, and while erased tiles of an early-ended symbol are being issued.
+TREADY never depends on TDATA.
+
+Channel stream
+--------------
+
+One packet per allocation per slot carries the channel estimates of the
+allocation's tiles in increasing order, four beats per tile. Beat ``r`` of a
+tile is receive antenna ``r`` and holds the four layers. TUSER is constant over
+a packet.
+
+.. list-table:: Channel stream TUSER
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Content
+   * - ``[3:0]``
+     - alloc
+     - allocation index in the slot's table
+   * - ``[13:4]``
+     - tile
+     - tile index of the packet's first tile, 0 to 818
+   * - ``[29:14]``
+     - nvar
+     - noise variance per complex sample, unsigned, 12 fractional bits
+   * - ``[37:30]``
+     - slot
+     - slot number the estimates are for
+   * - ``[38]``
+     - sop
+     - set on the first beat of a packet only
+
+A beat is written, held or dropped according to its slot tag, as the
+specification's section Channel store describes. After reset, beats are
+dropped until a beat with ``sop`` set.
+
+LLR stream
+----------
+
+LLRs leave in codeword order: data RE in increasing subcarrier order, then
+layer, then bit index b0 first. A tile's LLRs start a new beat, and only the
+last beat of a tile may be partial. An LLR is a signed 8-bit value in the
+range −127 to 127 with 2 fractional bits, positive for a bit that is more
+likely 0. TUSER is constant over a tile.
+
+.. list-table:: LLR stream TUSER
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Content
+   * - ``[15:0]``
+     - rnti
+     - UE of the allocation
+   * - ``[23:16]``
+     - slot
+     - slot number
+   * - ``[27:24]``
+     - symbol
+     - symbol index
+   * - ``[91:28]``
+     - time
+     - symbol timestamp
+   * - ``[92]``
+     - erase
+     - the tile was erased and its LLRs are zero
+
+Latency
+-------
+
+With the sink always ready, the last LLR beat of a tile is accepted exactly
+``SLV_TILE_LAT`` cycles after the handshake of the RE beat that completes the
+tile, and the tile's beats are accepted in consecutive cycles ending there.
+The figure is stated in the specification, section Latency.
+
+Registers
+---------
+
+.. include:: registers.rst

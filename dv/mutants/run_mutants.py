@@ -1,0 +1,110 @@
+"""Apply each mutant of the active units to a copy of rtl/ and run its test.
+
+A mutant is killed when its test fails. A build error or a wall-clock time-out
+is not a kill. Exits non-zero when a mutant survives that is not waived, when
+more than two are waived, or when a row no longer matches its line.
+"""
+
+import argparse
+import csv
+import os
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parents[2]
+WALL_LIMIT_S = 900
+MAX_WAIVED = 2
+
+
+def active_units(path):
+    units = set()
+    for line in path.read_text().splitlines():
+        line = line.split("#")[0].strip()
+        if line:
+            units.add(line)
+    return units
+
+
+def apply(row, rtl_copy):
+    target = rtl_copy / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    ending = "\n" if lines[index].endswith("\n") else ""
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + ending
+    target.write_text("".join(lines))
+    return True
+
+
+def run_one(row, build):
+    work = build / f"mutant_{int(row['id']):03d}"
+    shutil.rmtree(work, ignore_errors=True)
+    rtl_copy = work / "rtl"
+    shutil.copytree(REPO / "rtl", rtl_copy)
+    if not apply(row, rtl_copy):
+        return row, "stale", "line no longer matches the table"
+    env = dict(os.environ, SLV_RTL_DIR=str(rtl_copy), SLV_BUILD_DIR=str(work / "build"))
+    try:
+        result = subprocess.run(
+            [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]],
+            cwd=REPO / "dv", env=env, capture_output=True, text=True, timeout=WALL_LIMIT_S)
+    except subprocess.TimeoutExpired:
+        return row, "timeout", "wall-clock limit, not a kill"
+    output = result.stdout + result.stderr
+    (work / "pytest.log").write_text(output)
+    if "SLV_BUILD_FAILED" in output:
+        return row, "no-build", "does not build"
+    if result.returncode == 0:
+        return row, "survived", ""
+    return row, "killed", ""
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--active", default=str(REPO / "dv/mutants/active_units.txt"))
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--jobs", type=int, default=2)
+    args = parser.parse_args()
+
+    with open(args.table) as handle:
+        rows = list(csv.DictReader(handle))
+    units = active_units(Path(args.active))
+    selected = [r for r in rows if r["unit"] in units]
+    if not selected:
+        print("no mutant rows for the active units", file=sys.stderr)
+        return 1
+    build = Path(args.build)
+    build.mkdir(parents=True, exist_ok=True)
+
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+        results = list(pool.map(lambda r: run_one(r, build), selected))
+
+    failures = 0
+    waived = 0
+    for row, status, detail in results:
+        is_waived = row["note"].startswith("waived:")
+        if status == "killed":
+            verdict = "ok"
+        elif is_waived and status == "survived":
+            verdict = "waived"
+            waived += 1
+        else:
+            verdict = "FAIL"
+            failures += 1
+        print(f"mutant {row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']} {status:<9} {verdict} {detail}")
+    if waived > MAX_WAIVED:
+        print(f"more than {MAX_WAIVED} waived survivors", file=sys.stderr)
+        failures += 1
+    killed = sum(1 for _, status, _ in results if status == "killed")
+    print(f"mutants: {killed} killed, {len(results) - killed} not killed, {waived} waived")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
