@@ -1,0 +1,27 @@
+export DESIGN_NAME = slv_top
+export PLATFORM = asap7
+export DESIGN_NICKNAME = salavan_mimo
+
+export VERILOG_FILES = $(sort $(wildcard $(DESIGN_HOME)/../rtl/common/*.v) \
+                              $(wildcard $(DESIGN_HOME)/../rtl/front/*.v) \
+                              $(wildcard $(DESIGN_HOME)/../rtl/lane/*.v) \
+                              $(wildcard $(DESIGN_HOME)/../rtl/back/*.v)) \
+                       $(DESIGN_HOME)/../rtl/slv_top.v
+export VERILOG_INCLUDE_DIRS = $(DESIGN_HOME)/../rtl/include
+export SDC_FILE = $(DESIGN_HOME)/constraints.sdc
+
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+export SYNTH_HIERARCHICAL = 1
