@@ -1,0 +1,125 @@
+// disable iff samples the reset that the design uses asynchronously
+/* verilator lint_off SYNCASYNCNET */
+module slv_timing_chk (
+    clk,
+    rst_n,
+    slot_strobe,
+    symbol_strobe,
+    host_slot_load,
+    ing_commit_ok,
+    tm_capture,
+    tm_commit,
+    tm_pend_valid,
+    tm_act_valid,
+    tm_slot_next,
+    tm_pend_slot,
+    tm_strobe_seen,
+    tm_wr_slot,
+    tm_wr_retag,
+    tm_ev_slot_skipped
+);
+
+  `include "slv_params.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire slot_strobe;
+  input wire symbol_strobe;
+  input wire host_slot_load;
+  input wire ing_commit_ok;
+  input wire tm_capture;
+  input wire tm_commit;
+  input wire tm_pend_valid;
+  input wire tm_act_valid;
+  input wire [SLV_SLOT_W-1:0] tm_slot_next;
+  input wire [SLV_SLOT_W-1:0] tm_pend_slot;
+  input wire [SLV_NUM_SYM-1:0] tm_strobe_seen;
+  input wire [SLV_SLOT_W-1:0] tm_wr_slot;
+  input wire tm_wr_retag;
+  input wire tm_ev_slot_skipped;
+
+  // input pulses
+  a_slot_strobe_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_strobe |=> !slot_strobe);
+
+  a_symbol_strobe_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) symbol_strobe |=> !symbol_strobe);
+
+  // capture and commit
+  a_capture_after_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_strobe |=> tm_capture);
+
+  a_capture_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) tm_capture |=> !tm_capture);
+
+  a_commit_not_with_capture :
+  assert property (@(posedge clk) disable iff (!rst_n) !(tm_commit && tm_capture));
+
+  a_commit_needs_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) tm_commit |-> tm_pend_valid);
+
+  a_commit_when_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tm_commit == (tm_pend_valid && ing_commit_ok && !tm_capture));
+
+  a_commit_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) tm_commit |=> !tm_commit);
+
+  a_commit_empties_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) tm_commit |=> !tm_pend_valid && tm_act_valid);
+
+  a_pending_from_capture :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(tm_pend_valid) |-> $past(tm_capture));
+
+  a_active_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) !$fell(tm_act_valid));
+
+  // events and strobe mask
+  a_skip_only_at_capture :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tm_ev_slot_skipped == (tm_capture && tm_pend_valid));
+
+  a_seen_full_while_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tm_pend_valid |-> tm_strobe_seen == {SLV_NUM_SYM{1'b1}});
+
+  // channel bank tag
+  a_write_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tm_wr_slot == (tm_pend_valid ? tm_pend_slot : tm_slot_next));
+
+  a_retag_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) tm_wr_retag |=> !tm_wr_retag);
+
+  a_tag_change_announced :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      tm_wr_slot
+  ) && !$past(
+      tm_commit
+  ) |-> $past(
+      tm_wr_retag
+  ));
+
+  a_load_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) host_slot_load |=> !host_slot_load);
+
+endmodule
+
+bind slv_timing slv_timing_chk u_timing_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .slot_strobe       (slot_strobe),
+    .symbol_strobe     (symbol_strobe),
+    .host_slot_load    (host_slot_load),
+    .ing_commit_ok     (ing_commit_ok),
+    .tm_capture        (tm_capture),
+    .tm_commit         (tm_commit),
+    .tm_pend_valid     (tm_pend_valid),
+    .tm_act_valid      (tm_act_valid),
+    .tm_slot_next      (tm_slot_next),
+    .tm_pend_slot      (tm_pend_slot),
+    .tm_strobe_seen    (tm_strobe_seen),
+    .tm_wr_slot        (tm_wr_slot),
+    .tm_wr_retag       (tm_wr_retag),
+    .tm_ev_slot_skipped(tm_ev_slot_skipped)
+);
