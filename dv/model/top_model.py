@@ -39,3 +39,572 @@ class Allocation:
         if (self.dmrs_mask >> symbol) & 1:
             return 0b1010 if self.dmrs_mode else 0
         return 0b1111
+
+
+@dataclass
+class Tile:
+    """One tile as the model expects it to be issued."""
+    alloc: int
+    entry: Allocation
+    slot: int
+    symbol: int
+    time: int
+    tile: int
+    vmask: int
+    first: bool
+    last: bool
+    erase: bool = False
+    issue_cycle: int = None
+    h: list = None
+    y: list = None
+    nvar: int = None
+    epoch: int = 0
+    reason: str = ""
+
+    def valid_vectors(self):
+        return [i for i in range(spec.SLV_TILE_VEC) if (self.vmask >> i) & 1]
+
+    def llr_count(self):
+        return len(self.valid_vectors()) * self.entry.layers * spec.BITS_PER_SYMBOL[self.entry.mod]
+
+    def beats(self):
+        return -(-self.llr_count() // spec.SLV_LLR_PER_BEAT)
+
+    def user_word(self):
+        return ((self.entry.rnti << spec.SLV_LU_RNTI_LSB) | ((self.slot & 0xFF) << spec.SLV_LU_SLOT_LSB)
+                | (self.symbol << spec.SLV_LU_SYM_LSB) | (self.time << spec.SLV_LU_TIME_LSB)
+                | (int(self.erase) << spec.SLV_LU_ERASE_LSB))
+
+
+@dataclass
+class ExpectedBeat:
+    """One predicted LLR beat; llrs is None where the values are not predicted."""
+    tile: Tile
+    index: int
+    keep: int
+    last: bool
+    user: int
+    llrs: list = None
+    cycle: int = None
+
+
+@dataclass
+class _Bank:
+    slot: int
+    tiles: dict = field(default_factory=dict)
+    nvar: dict = field(default_factory=dict)
+
+    def retag(self, slot):
+        self.slot = slot & 0xFF
+        self.tiles = {}
+        self.nvar = {}
+
+
+@dataclass
+class _Table:
+    slot: int
+    entries: list
+    strobe_index: int
+
+
+def _signed16(value):
+    value &= 0xFFFF
+    return value - 0x10000 if value & 0x8000 else value
+
+
+def unpack_complex_words(word):
+    """Four 32-bit complex words of a 128-bit beat as (I, Q) code pairs."""
+    pairs = []
+    for k in range(4):
+        part = (word >> (32 * k)) & 0xFFFFFFFF
+        pairs.append((_signed16(part), _signed16(part >> 16)))
+    return pairs
+
+
+def _load_lane_model():
+    try:
+        from model import lane_model
+    except ImportError:
+        return None
+    return getattr(lane_model, "lane_tile", None)
+
+
+def _load_nrec_word():
+    try:
+        from model import nrec_model
+    except ImportError:
+        return None
+    return getattr(nrec_model, "nrec_word", None)
+
+
+class TopModel:
+    """Transaction-level model of the whole block.
+
+    run() replays what the monitors saw (APB transfers, strobes, accepted RE and
+    channel beats, resets) in cycle order and predicts every tile and LLR beat.
+    LLR values come from model.lane_model.lane_tile; without it the model is
+    LLR-agnostic and predicts only erased tiles' values (zero).
+
+    Within one cycle the events are taken as the design sees them before the
+    edge: stream beats first, then the strobes, then APB writes, so a shadow
+    write in the slot-strobe cycle belongs to the following slot.
+    """
+
+    def __init__(self, llr_values=True):
+        self.lane_tile = _load_lane_model() if llr_values else None
+        self.nrec_word = _load_nrec_word()
+        self.llr_agnostic = self.lane_tile is None
+        self.tiles = []
+        self.violations = []
+        self.commits = []
+        self.counters = {name: 0 for name in ("INVALID_DESC", "SLOT_SKIPPED", "LATE_CHAN", "TLAST_MISSING",
+                                              "EARLY_END", "SYM_SEQ", "ERASED_TILE", "TILE_ISSUED")}
+        self._reset_state(epoch=0)
+
+    # state
+    def _reset_state(self, epoch):
+        self.epoch = epoch
+        self.shadow = [[0, 0, 0, 0] for _ in range(spec.SLV_NUM_ALLOC)]
+        self.alloc_count = 0
+        self.armed = False
+        self.slot_next = 0
+        self.pending = None
+        self.active = None
+        self.last_started = -1
+        self.active_sym13_done = False
+        self.symbol_strobes = 0
+        self.slot_strobes = 0
+        self.sym_time = [0] * spec.SYMBOLS_PER_SLOT
+        self.strobe_log = []
+        self.write_bank = _Bank(0)
+        self.read_bank = _Bank(0xFF)
+        self.ch_drop_until_sop = True
+        self.ch_count = 0
+        self.ch_sop = None
+        self.ch_late_packet = None
+        self.ingest = "drop_reset"
+        self.symbol = None
+
+    def _write_slot(self):
+        return self.pending.slot if self.pending is not None else self.slot_next & 0xFF
+
+    # descriptors
+    @staticmethod
+    def _decode(words):
+        def bits(word, lsb, width):
+            return (word >> lsb) & ((1 << width) - 1)
+        return Allocation(
+            rnti=bits(words[0], spec.SLV_D0_RNTI_LSB, 16),
+            start_prb=bits(words[0], spec.SLV_D0_START_PRB_LSB, spec.SLV_PRB_W),
+            prb_count=bits(words[1], spec.SLV_D1_PRB_COUNT_LSB, spec.SLV_PRB_W),
+            start_sym=bits(words[1], spec.SLV_D1_START_SYM_LSB, spec.SLV_SYM_W),
+            sym_count=bits(words[1], spec.SLV_D1_SYM_COUNT_LSB, spec.SLV_SYM_W),
+            dmrs_mask=bits(words[2], spec.SLV_D2_DMRS_MASK_LSB, spec.SLV_NUM_SYM),
+            dmrs_mode=bits(words[2], spec.SLV_D2_DMRS_MODE_LSB, 1),
+            layers=bits(words[2], spec.SLV_D2_LAYERS_LSB, spec.SLV_LAYERS_W),
+            mod=bits(words[2], spec.SLV_D2_MOD_LSB, spec.SLV_MOD_W),
+            scale=bits(words[3], spec.SLV_D3_SCALE_LSB, spec.SLV_SCALE_W),
+            deadline=bits(words[3], spec.SLV_D3_DEADLINE_LSB, spec.SLV_DEADLINE_W))
+
+    def _apb_write(self, addr, data, strb):
+        def merge(old):
+            mask = sum(0xFF << (8 * b) for b in range(4) if (strb >> b) & 1)
+            return (old & ~mask) | (data & mask)
+        shadow_end = spec.SLV_REG_SHADOW_BASE + 4 * spec.SLV_DW_PER_ENTRY * spec.SLV_NUM_ALLOC
+        if spec.SLV_REG_SHADOW_BASE <= addr < shadow_end:
+            word = (addr - spec.SLV_REG_SHADOW_BASE) // 4
+            entry, index = divmod(word, spec.SLV_DW_PER_ENTRY)
+            self.shadow[entry][index] = merge(self.shadow[entry][index])
+        elif addr == spec.SLV_REG_ALLOC_COUNT:
+            self.alloc_count = merge(self.alloc_count) & ((1 << spec.SLV_ALLOC_CNT_W) - 1)
+        elif addr == spec.SLV_REG_ARM and (data & 1) and (strb & 1):
+            self.armed = True
+        elif addr == spec.SLV_REG_SLOT_NEXT and (strb & 1):
+            self.slot_next = data & 0xFF
+            if self.pending is None:
+                self.write_bank.slot = self.slot_next
+
+    # timing controller
+    def _strobe(self, strobe):
+        self.symbol_strobes += 1
+        if strobe.slot:
+            self.slot_strobes += 1
+            entries = []
+            if self.armed:
+                entries = [self._decode(w) for w in self.shadow[:min(self.alloc_count, spec.SLV_NUM_ALLOC)]]
+            if self.pending is not None:
+                self.counters["SLOT_SKIPPED"] += 1
+                self.write_bank.retag(self.slot_next)
+            self.pending = _Table(self.slot_next & 0xFF, entries, len(self.strobe_log))
+            self.slot_next = (self.slot_next + 1) & 0xFF
+            self.armed = False
+            self.symbol_in_slot = 0
+        else:
+            self.symbol_in_slot = getattr(self, "symbol_in_slot", 0) + 1
+        index = min(self.symbol_in_slot, spec.SYMBOLS_PER_SLOT - 1)
+        self.sym_time[index] = strobe.time
+        self.strobe_log.append((strobe.cycle, strobe.slot, index))
+        if self.ingest == "drop_reset":
+            self.ingest = "idle"
+        self._eager_commit(strobe.cycle)
+
+    def _eager_commit(self, cycle):
+        if self.pending is None or self.ingest != "idle":
+            return
+        if self.active is None or self.active_sym13_done:
+            self._commit(cycle, "between symbols")
+
+    def _commit(self, cycle, why):
+        table = self.pending
+        entries = []
+        previous_end = None
+        for entry in table.entries:
+            if entry.valid_after(previous_end):
+                entries.append(entry)
+            else:
+                entries.append(None)
+                self.counters["INVALID_DESC"] += 1
+            previous_end = entry.start_prb + entry.prb_count
+        self.active = _Table(table.slot, entries, table.strobe_index)
+        self.pending = None
+        self.last_started = -1
+        self.active_sym13_done = False
+        self.read_bank, self.write_bank = self.write_bank, self.read_bank
+        self.write_bank.retag(self.slot_next)
+        self.commits.append((cycle, table.slot, why))
+
+    # channel store
+    def _channel_beat(self, beat):
+        if self.ch_drop_until_sop and not beat.sop:
+            return
+        self.ch_drop_until_sop = False
+        if beat.sop:
+            self.ch_count = 0
+            self.ch_sop = beat
+            self.ch_rows = []
+        elif self.ch_sop is None:
+            return
+        else:
+            self.ch_count += 1
+        difference = (beat.slot - self._write_slot()) & 0xFF
+        if difference == 0:
+            if beat.sop:
+                self.write_bank.nvar[beat.alloc] = beat.nvar
+            self.ch_rows.append(unpack_complex_words(beat.data))
+            if len(self.ch_rows) == spec.SLV_NUM_ANT:
+                tile = self.ch_sop.first_tile + self.ch_count // spec.SLV_NUM_ANT
+                if tile < spec.SLV_NUM_TILE:
+                    self.write_bank.tiles[tile] = self.ch_rows
+                self.ch_rows = []
+        elif difference >= 128:
+            self.ch_rows = []
+            if self.ch_late_packet is not self.ch_sop:
+                self.ch_late_packet = self.ch_sop
+                self.counters["LATE_CHAN"] += 1
+        else:
+            self.violations.append(
+                f"channel beat tagged slot {beat.slot} accepted in cycle {beat.cycle} while the write bank "
+                f"holds slot {self._write_slot()}, it must wait")
+        if beat.last:
+            self.ch_sop = None
+
+    # ingest
+    def _belongs_active(self, index):
+        if self.active is None:
+            return False
+        if index == 0 and self.pending is not None:
+            return False
+        return index > self.last_started
+
+    def _strobe_seen(self, index, cycle):
+        """Whether symbol `index`'s strobe of the active slot, or a later slot strobe, came before cycle."""
+        start = self.active.strobe_index
+        for position, (strobe_cycle, slot, _) in enumerate(self.strobe_log[start:]):
+            if strobe_cycle >= cycle:
+                return False
+            if position > 0 and slot:
+                return True
+            if position == index:
+                return True
+        return False
+
+    def _start_symbol(self, beat):
+        index = beat.symbol
+        if not self._belongs_active(index):
+            if self.pending is None:
+                self.violations.append(f"symbol {index} started in cycle {beat.cycle} with no table to commit")
+                return False
+            self._commit(beat.cycle, f"symbol {index} waiting")
+        elif not self._strobe_seen(index, beat.cycle):
+            self.violations.append(f"symbol {index} of slot {self.active.slot} started in cycle {beat.cycle} "
+                                   "before its strobe")
+        if index != self.last_started + 1:
+            self.counters["SYM_SEQ"] += 1
+        self.last_started = index
+        self.ingest = "symbol"
+        self.symbol = {"index": index, "count": 0, "slot": self.active.slot, "time": self.sym_time[index],
+                       "table": self.active.entries, "bank": self.read_bank, "tiles": {}, "issued": set()}
+        return True
+
+    def _allocation_of(self, tile_index):
+        for alloc, entry in enumerate(self.symbol["table"]):
+            if entry is not None and tile_index in entry.tiles():
+                return alloc, entry
+        return None, None
+
+    def _make_tile(self, tile_index, erase_reason=None):
+        alloc, entry = self._allocation_of(tile_index)
+        if entry is None:
+            return None
+        vmask = entry.vmask(self.symbol["index"])
+        if not vmask:
+            return None
+        tiles = entry.tiles()
+        bank = self.symbol["bank"]
+        h = bank.tiles.get(tile_index)
+        tile = Tile(alloc, entry, self.symbol["slot"], self.symbol["index"], self.symbol["time"], tile_index,
+                    vmask, tile_index == tiles[0], tile_index == tiles[-1], epoch=self.epoch)
+        if erase_reason is not None:
+            tile.erase, tile.reason = True, erase_reason
+        elif h is None:
+            tile.erase, tile.reason = True, "no channel"
+        else:
+            tile.h = h
+            tile.nvar = bank.nvar.get(alloc)
+            samples = self.symbol["tiles"].get(tile_index, {})
+            tile.y = [samples.get(i, [(0, 0)] * 4) if (vmask >> i) & 1 else [(0, 0)] * 4
+                      for i in range(spec.SLV_TILE_VEC)]
+        return tile
+
+    def _issue(self, tile, cycle):
+        tile.issue_cycle = cycle
+        self.tiles.append(tile)
+        self.counters["TILE_ISSUED"] += 1
+        if tile.erase:
+            self.counters["ERASED_TILE"] += 1
+        self.symbol["issued"].add(tile.tile)
+
+    def _end_symbol(self, early):
+        if early:
+            self.counters["EARLY_END"] += 1
+            for tile_index in range(spec.SLV_NUM_TILE):
+                if tile_index not in self.symbol["issued"]:
+                    tile = self._make_tile(tile_index, "early end")
+                    if tile is not None:
+                        self._issue(tile, None)
+        if self.symbol["index"] == spec.SYMBOLS_PER_SLOT - 1:
+            self.active_sym13_done = True
+        self.symbol = None
+
+    def _re_beat(self, beat):
+        if self.ingest == "drop_reset":
+            if beat.last:
+                self.ingest = "idle"
+            return
+        if self.ingest == "drop_index":
+            if beat.symbol == self.drop_index:
+                if beat.last:
+                    self.ingest = "idle"
+                    self._eager_commit(beat.cycle)
+                return
+            self.ingest = "idle"
+        if self.ingest == "symbol" and beat.symbol != self.symbol["index"]:
+            self._end_symbol(early=True)
+            self.ingest = "idle"
+        if self.ingest == "idle":
+            if not self._start_symbol(beat):
+                return
+        symbol = self.symbol
+        subcarrier = symbol["count"]
+        symbol["count"] += 1
+        tile_index, vector = divmod(subcarrier, spec.SLV_TILE_VEC)
+        symbol["tiles"].setdefault(tile_index, {})[vector] = unpack_complex_words(beat.data)
+        if vector == spec.SLV_TILE_VEC - 1:
+            tile = self._make_tile(tile_index)
+            if tile is not None:
+                self._issue(tile, beat.cycle)
+            symbol["tiles"].pop(tile_index, None)
+        if symbol["count"] == spec.SLV_NUM_SC:
+            self._end_symbol(early=False)
+            if beat.last:
+                self.ingest = "idle"
+            else:
+                self.counters["TLAST_MISSING"] += 1
+                self.ingest = "drop_index"
+                self.drop_index = beat.symbol
+            self._eager_commit(beat.cycle)
+        elif beat.last:
+            self._end_symbol(early=True)
+            self.ingest = "idle"
+            self._eager_commit(beat.cycle)
+
+    # replay
+    def run(self, apb_log=(), strobes=(), re_beats=(), ch_beats=(), resets=()):
+        """Replay the logs and return the predicted beats in order."""
+        events = []
+        for low, _release, ready in resets[1:]:
+            events.append((low, 0, "reset", ready))
+        for beat in re_beats:
+            events.append((beat.cycle, 1, "re", beat))
+        for beat in ch_beats:
+            events.append((beat.cycle, 2, "ch", beat))
+        for strobe in strobes:
+            events.append((strobe.cycle, 3, "strobe", strobe))
+        for transfer in apb_log:
+            if transfer.write and not transfer.slverr:
+                events.append((transfer.cycle, 4, "apb", transfer))
+        events.sort(key=lambda event: (event[0], event[1]))
+        ready_cycle = resets[0][2] if resets else 0
+        for cycle, _order, kind, payload in events:
+            if kind == "reset":
+                self._reset_state(self.epoch + 1)
+                ready_cycle = payload
+                continue
+            if kind in ("re", "ch", "apb") and cycle < ready_cycle:
+                self.violations.append(f"{kind} transfer completed in cycle {cycle}, ports ready from {ready_cycle}")
+            if kind == "re":
+                self._re_beat(payload)
+            elif kind == "ch":
+                self._channel_beat(payload)
+            elif kind == "strobe":
+                self._strobe(payload)
+            else:
+                self._apb_write(payload.addr, payload.data, payload.strb)
+        return self.expected_beats()
+
+    # output
+    def tile_llrs(self, tile):
+        """The tile's 8-bit LLRs in codeword order, or None when not predicted."""
+        count = tile.llr_count()
+        if tile.erase:
+            return [0] * count
+        if self.lane_tile is None or self.nrec_word is None or tile.nvar is None:
+            return None
+        vectors = self.lane_tile(tile.h, tile.y, tile.entry.layers, tile.entry.mod, tile.entry.scale,
+                                 self.nrec_word(tile.nvar), False)
+        bits = spec.BITS_PER_SYMBOL[tile.entry.mod]
+        values = []
+        for vector in tile.valid_vectors():
+            for layer in range(tile.entry.layers):
+                for bit in range(bits):
+                    values.append(spec.llr_to_8bit(vectors[vector][layer * spec.SLV_BITS_MAX + bit]))
+        return values
+
+    def expected_beats(self):
+        beats = []
+        for tile in self.tiles:
+            llrs = self.tile_llrs(tile)
+            count = tile.llr_count()
+            total = tile.beats()
+            for index in range(total):
+                used = min(spec.SLV_LLR_PER_BEAT, count - index * spec.SLV_LLR_PER_BEAT)
+                chunk = None if llrs is None else llrs[index * 16:index * 16 + used]
+                cycle = None
+                if tile.issue_cycle is not None:
+                    cycle = tile.issue_cycle + spec.TILE_LATENCY - (total - 1 - index)
+                beats.append(ExpectedBeat(tile, index, (1 << used) - 1, tile.last and index == total - 1,
+                                          tile.user_word(), chunk, cycle))
+        return beats
+
+
+@dataclass
+class Comparison:
+    """Outcome of comparing observed LLR beats with the prediction."""
+    errors: list = field(default_factory=list)
+    beats_checked: int = 0
+    values_checked: int = 0
+    latencies: list = field(default_factory=list)
+    packets: int = 0
+
+    def error(self, text):
+        self.errors.append(text)
+
+    def summary(self):
+        latency = "none measured"
+        if self.latencies:
+            latency = f"{min(self.latencies)} to {max(self.latencies)} cycles over {len(self.latencies)} tiles"
+        return (f"{self.beats_checked} beats and {self.packets} packets compared, {self.values_checked} LLR "
+                f"values compared, latency {latency}, {len(self.errors)} errors")
+
+
+def _epoch_of(cycle, resets):
+    epoch = 0
+    for low, _release, _ready in resets[1:]:
+        if cycle > low:
+            epoch += 1
+    return epoch
+
+
+def _user_fields(user):
+    return {"rnti": (user >> spec.SLV_LU_RNTI_LSB) & 0xFFFF, "slot": (user >> spec.SLV_LU_SLOT_LSB) & 0xFF,
+            "symbol": (user >> spec.SLV_LU_SYM_LSB) & 0xF,
+            "time": (user >> spec.SLV_LU_TIME_LSB) & ((1 << 64) - 1),
+            "erase": (user >> spec.SLV_LU_ERASE_LSB) & 1}
+
+
+def compare(expected, observed, resets=(), check_timing=False, max_errors=12):
+    """Compare predicted and observed beats epoch by epoch (an epoch ends at a reset).
+
+    In an epoch cut by a reset the observed beats must be a prefix of the
+    prediction, since a reset drops what is in flight. check_timing asks for the
+    exact cycle of every beat whose tile has a known issue cycle.
+    """
+    result = Comparison()
+    epochs = max([_epoch_of(b.cycle, resets) for b in observed] + [e.tile.epoch for e in expected] + [0]) + 1
+    for epoch in range(epochs):
+        want = [e for e in expected if e.tile.epoch == epoch]
+        got = [b for b in observed if _epoch_of(b.cycle, resets) == epoch]
+        cut = epoch < len(resets) - 1
+        if len(got) > len(want) or (not cut and len(got) != len(want)):
+            result.error(f"epoch {epoch}: {len(got)} beats observed, {len(want)} predicted")
+        last_tile = None
+        for position, (prediction, beat) in enumerate(zip(want, got)):
+            result.beats_checked += 1
+            where = (f"epoch {epoch} beat {position} (tile {prediction.tile.tile} beat {prediction.index}, "
+                     f"slot {prediction.tile.slot} symbol {prediction.tile.symbol} rnti {prediction.tile.entry.rnti})")
+            if beat.keep != prediction.keep:
+                result.error(f"{where}: TKEEP 0x{beat.keep:04x}, expected 0x{prediction.keep:04x}")
+            if beat.last != prediction.last:
+                result.error(f"{where}: TLAST {int(beat.last)}, expected {int(prediction.last)}")
+            if beat.user != prediction.user:
+                result.error(f"{where}: TUSER {_user_fields(beat.user)}, expected {_user_fields(prediction.user)}")
+            if prediction.llrs is not None:
+                got_llrs = beat.llrs()
+                result.values_checked += len(prediction.llrs)
+                if got_llrs[:len(prediction.llrs)] != prediction.llrs:
+                    result.error(f"{where}: LLRs {got_llrs}, expected {prediction.llrs}")
+            if prediction.last:
+                result.packets += 1
+            if check_timing and prediction.cycle is not None:
+                if beat.cycle != prediction.cycle:
+                    result.error(f"{where}: handshake in cycle {beat.cycle}, expected {prediction.cycle} "
+                                 f"(issue {prediction.tile.issue_cycle} + {spec.TILE_LATENCY})")
+            if prediction.index == prediction.tile.beats() - 1 and prediction.tile.issue_cycle is not None:
+                if prediction.tile is not last_tile:
+                    result.latencies.append(beat.cycle - prediction.tile.issue_cycle)
+            last_tile = prediction.tile
+            if len(result.errors) >= max_errors:
+                result.error("further comparison stopped")
+                return result
+    return result
+
+
+def check_stream_invariants(observed, resets=()):
+    """Rules that hold for any LLR stream: TKEEP shape and TUSER constant within a packet."""
+    errors = []
+    packet_user = None
+    previous_epoch = 0
+    for position, beat in enumerate(observed):
+        epoch = _epoch_of(beat.cycle, resets)
+        if epoch != previous_epoch:
+            packet_user = None
+            previous_epoch = epoch
+        keep = beat.keep
+        if keep == 0 or keep & (keep + 1):
+            errors.append(f"beat {position}: TKEEP 0x{keep:04x} is not a run of low bytes")
+        fields = _user_fields(beat.user)
+        fields.pop("erase")
+        if packet_user is not None and fields != packet_user:
+            errors.append(f"beat {position}: TUSER {fields} changed inside a packet that began with {packet_user}")
+        packet_user = None if beat.last else fields
+    return errors

@@ -1,0 +1,62 @@
+import fcntl
+import hashlib
+import os
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+from common import slv_runner
+
+
+
+def top_sources():
+    """Sources of the simulation build of the top, from rtl/slv_sim.f."""
+    if not (slv_runner.RTL / "slv_sim.f").exists():
+        raise FileNotFoundError("rtl/slv_sim.f is missing, the top cannot be built")
+    return slv_runner.read_filelist("slv_sim.f")
+
+
+def _digest(paths, args):
+    digest = hashlib.sha256(" ".join(args).encode())
+    for path in sorted(str(p) for p in paths):
+        digest.update(path.encode())
+        digest.update(Path(path).read_bytes())
+    return digest.hexdigest()
+
+
+def build_top(name="top"):
+    """Build slv_top once per source state; parallel workers wait on a lock and share it."""
+    sources = top_sources()
+    build_dir = slv_runner.build_root() / name
+    build_dir.mkdir(parents=True, exist_ok=True)
+    args = [
+        "--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-DECLFILENAME",
+        "-Wno-UNUSEDSIGNAL", "-Wno-UNUSEDPARAM", "--timing", "-O2",
+    ]
+    if os.environ.get("SLV_COVERAGE", "0") == "1":
+        args += ["--coverage-line", "--coverage-user"]
+    includes = sorted((slv_runner.RTL / "include").glob("*.vh"))
+    stamp = build_dir / "sources.sha256"
+    digest = _digest(list(sources) + includes, args)
+    with open(build_dir / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if not stamp.exists() or stamp.read_text() != digest:
+            runner = get_runner("verilator")
+            runner.build(sources=sources, includes=[slv_runner.RTL / "include"], hdl_toplevel="slv_top",
+                         build_args=args, build_dir=build_dir, timescale=("1ns", "1ps"), always=True)
+            stamp.write_text(digest)
+    return build_dir
+
+
+def run_top(test_module, module_dir, testcase, seed, extra_env=None, build_name="top"):
+    """Run one cocotb test of `test_module` against the shared build of the top."""
+    build_dir = build_top(build_name)
+    test_dir = build_dir / "runs" / f"{test_module}.{testcase}"
+    test_dir.mkdir(parents=True, exist_ok=True)
+    env = {"PYTHONPATH": os.pathsep.join([str(slv_runner.REPO / "dv"), str(Path(module_dir))])}
+    env.update(extra_env or {})
+    runner = get_runner("verilator")
+    results = runner.test(test_module=test_module, hdl_toplevel="slv_top", build_dir=build_dir,
+                          test_dir=test_dir, seed=seed, testcase=testcase,
+                          plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"], extra_env=env)
+    slv_runner.check_results(results)
