@@ -1,0 +1,106 @@
+module slv_ingest_chk (
+    input wire         clk,
+    input wire         rst_n,
+    input wire         port_en,
+    input wire         s_re_tvalid,
+    input wire         s_re_tready,
+    input wire [127:0] s_re_tdata,
+    input wire         s_re_tlast,
+    input wire [  3:0] s_re_tuser,
+    input wire         tm_commit,
+    input wire         ing_commit_ok,
+    input wire         dsp_can_issue,
+    input wire         ing_issue,
+    input wire [163:0] ing_tile_desc,
+    input wire [511:0] ing_tile_y,
+    input wire         ing_ev_erased,
+    input wire         ing_in_sym_q,
+    input wire         ing_erase_q,
+    input wire         ing_resync_q,
+    input wire [ 11:0] ing_sc_q,
+    input wire [  3:0] ing_sym_q,
+    input wire         ing_plan_ok_q,
+    input wire         ing_desc_ok_q,
+    input wire         ing_pl_hit_q,
+    input wire         ing_erase_issue,
+    input wire         ing_early_end
+);
+
+  localparam TD_VMASK_LSB = 52;
+  localparam TD_TILE_LSB = 154;
+  localparam SC_LAST = 3275;
+  localparam TILE_LAST = 818;
+
+  // past values are meaningless until one clock after reset
+  reg armed_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= 1'b0;
+    end else begin
+      armed_q <= 1'b1;
+    end
+  end
+
+  // stream rules on the input
+  a_re_hold :
+  assert property (@(posedge clk) disable iff (!armed_q)
+      s_re_tvalid && !s_re_tready |=> s_re_tvalid && $stable(s_re_tdata) && $stable(s_re_tuser)
+      && $stable(s_re_tlast));
+
+  a_re_guard :
+  assert property (@(posedge clk) disable iff (!armed_q) !port_en |-> !s_re_tready);
+
+  a_commit_quiet :
+  assert property (@(posedge clk) disable iff (!armed_q) tm_commit |-> !s_re_tready && !ing_issue);
+
+  // issue rules
+  a_issue_allowed :
+  assert property (@(posedge clk) disable iff (!armed_q) ing_issue |-> dsp_can_issue && ing_desc_ok_q);
+
+  a_issue_source :
+  assert property (@(posedge clk) disable iff (!armed_q)
+      ing_issue |-> (s_re_tvalid && s_re_tready && ing_in_sym_q && ing_sc_q[1:0] == 2'd3)
+      || ing_erase_q);
+
+  a_erase_no_beat :
+  assert property (@(posedge clk) disable iff (!armed_q)
+      ing_erase_issue |-> !(s_re_tvalid && s_re_tready));
+
+  a_issue_fields :
+  assert property (@(posedge clk) disable iff (!armed_q)
+      ing_issue |-> ing_tile_desc[TD_TILE_LSB+:10] <= TILE_LAST
+      && ing_tile_desc[TD_VMASK_LSB+:4] != 4'd0);
+
+  a_erased_event :
+  assert property (@(posedge clk) disable iff (!armed_q) ing_ev_erased |-> $past(ing_issue));
+
+  // the plan and the descriptor are ready before a completing beat can arrive
+  a_plan_in_time :
+  assert property (@(posedge clk) disable iff (!armed_q)
+      s_re_tvalid && ing_in_sym_q && ing_sc_q[1:0] == 2'd3 && s_re_tuser == ing_sym_q
+      |-> ing_plan_ok_q && (!ing_pl_hit_q || ing_desc_ok_q));
+
+  a_desc_stable :
+  assert property (@(posedge clk) disable iff (!armed_q)
+      ing_desc_ok_q && !ing_issue && !ing_early_end |=> $stable(ing_tile_desc));
+
+  a_y_held :
+  assert property (@(posedge clk) disable iff (!armed_q)
+      !ing_issue |=> $stable(ing_tile_y));
+
+  // framing state
+  a_modes :
+  assert property (@(posedge clk) disable iff (!armed_q)
+      !(ing_in_sym_q && ing_erase_q) && !(ing_resync_q && (ing_in_sym_q || ing_erase_q)));
+
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!armed_q) ing_in_sym_q |-> ing_sc_q <= SC_LAST);
+
+  a_commit_between :
+  assert property (@(posedge clk) disable iff (!armed_q)
+      ing_commit_ok |-> !ing_in_sym_q && !ing_erase_q);
+
+endmodule
+
+bind slv_ingest slv_ingest_chk u_ingest_chk (.*);

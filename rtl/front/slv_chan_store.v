@@ -1,0 +1,288 @@
+module slv_chan_store (
+    clk,
+    rst_n,
+    port_en,
+    s_ch_tvalid,
+    s_ch_tready,
+    s_ch_tdata,
+    s_ch_tlast,
+    s_ch_tuser,
+    tm_wr_slot,
+    tm_wr_retag,
+    tm_commit,
+    ing_cs_tile,
+    ing_cs_alloc,
+    cs_tile_valid,
+    cs_nrec,
+    dsp_cs_rd,
+    dsp_cs_tile,
+    cs_h,
+    cs_ev_late_chan
+);
+
+  // the shared parameter files are larger than this unit needs
+  /* verilator lint_off UNUSEDPARAM */
+  `include "slv_params.vh"
+  `include "slv_axis.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire port_en;
+  input wire s_ch_tvalid;
+  output wire s_ch_tready;
+  input wire [SLV_AXIS_W-1:0] s_ch_tdata;
+  input wire s_ch_tlast;
+  input wire [SLV_CH_USER_W-1:0] s_ch_tuser;
+  input wire [SLV_SLOT_W-1:0] tm_wr_slot;
+  input wire tm_wr_retag;
+  input wire tm_commit;
+  input wire [SLV_TILE_W-1:0] ing_cs_tile;
+  input wire [SLV_ALLOC_W-1:0] ing_cs_alloc;
+  output reg cs_tile_valid;
+  output reg [SLV_NREC_W-1:0] cs_nrec;
+  input wire dsp_cs_rd;
+  input wire [SLV_TILE_W-1:0] dsp_cs_tile;
+  output wire [SLV_H_W-1:0] cs_h;
+  output reg cs_ev_late_chan;
+
+  localparam NUM_BANK = 2;
+  localparam NUM_DEPTH = 4;
+  localparam NUM_HALF = 2;
+  localparam MACRO_DEPTH = 256;
+  localparam MACRO_AW = 8;
+  localparam HALF_W = SLV_H_W / NUM_HALF;
+  localparam ROW_W = 2;
+  localparam DEPTH_W = SLV_TILE_W - MACRO_AW;
+  localparam NUM_MACRO = NUM_BANK * NUM_DEPTH * NUM_HALF;
+  localparam NREC_TAG_W = 1 + SLV_ALLOC_W;
+  localparam [SLV_TILE_W-1:0] LAST_TILE = SLV_NUM_TILE - 1;
+  localparam [ROW_W-1:0] ROW_LAST = 2'd3;
+
+  // beat fields and slot judgement
+  wire [SLV_ALLOC_W-1:0] cs_user_alloc = s_ch_tuser[SLV_CU_ALLOC_LSB+:SLV_ALLOC_W];
+  wire [ SLV_TILE_W-1:0] cs_user_tile = s_ch_tuser[SLV_CU_TILE_LSB+:SLV_TILE_W];
+  wire [ SLV_NVAR_W-1:0] cs_user_nvar = s_ch_tuser[SLV_CU_NVAR_LSB+:SLV_NVAR_W];
+  wire [ SLV_SLOT_W-1:0] cs_user_slot = s_ch_tuser[SLV_CU_SLOT_LSB+:SLV_SLOT_W];
+  wire                   cs_user_sop = s_ch_tuser[SLV_CU_SOP_LSB];
+
+  wire [ SLV_SLOT_W-1:0] cs_slot_diff = cs_user_slot - tm_wr_slot;
+  wire                   cs_match = (cs_slot_diff == {SLV_SLOT_W{1'b0}});
+  wire                   cs_late = cs_slot_diff[SLV_SLOT_W-1];
+  wire                   cs_wait = !cs_match && !cs_late;
+
+  assign s_ch_tready = port_en && !tm_commit && !tm_wr_retag && !cs_wait;
+  wire                  cs_accept = s_ch_tvalid && s_ch_tready;
+
+  // packet framing
+  reg                   cs_pkt_q;
+  reg  [     ROW_W-1:0] cs_row_q;
+  reg  [SLV_TILE_W-1:0] cs_tile_q;
+  reg                   cs_over_q;
+  reg                   cs_late_seen_q;
+  reg                   cs_tile_ok_q;
+  reg                   cs_act_bank_q;
+
+  wire                  cs_in_pkt = cs_user_sop || cs_pkt_q;
+  wire [     ROW_W-1:0] cs_row = cs_user_sop ? {ROW_W{1'b0}} : cs_row_q;
+  wire [SLV_TILE_W-1:0] cs_tile = cs_user_sop ? cs_user_tile : cs_tile_q;
+  wire                  cs_over = cs_user_sop ? (cs_user_tile > LAST_TILE) : cs_over_q;
+  wire                  cs_beat_ok = cs_in_pkt && cs_match && !cs_over;
+  wire                  cs_tile_ok = cs_beat_ok && (cs_row == {ROW_W{1'b0}} || cs_tile_ok_q);
+  wire                  cs_wr_bank = !cs_act_bank_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cs_pkt_q       <= 1'b0;
+      cs_row_q       <= {ROW_W{1'b0}};
+      cs_tile_q      <= {SLV_TILE_W{1'b0}};
+      cs_over_q      <= 1'b0;
+      cs_late_seen_q <= 1'b0;
+    end else if (cs_accept && cs_in_pkt) begin
+      cs_pkt_q <= !s_ch_tlast;
+      cs_row_q <= cs_row + 1'b1;
+      if (cs_row == ROW_LAST) begin
+        cs_tile_q <= cs_tile + 1'b1;
+        cs_over_q <= cs_over || (cs_tile == LAST_TILE);
+      end else begin
+        cs_tile_q <= cs_tile;
+        cs_over_q <= cs_over;
+      end
+      cs_late_seen_q <= cs_late || (cs_late_seen_q && !cs_user_sop);
+    end
+  end
+
+  // a tile caught by a swap or retag can no longer become valid
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cs_tile_ok_q <= 1'b0;
+    end else if (tm_commit || tm_wr_retag) begin
+      cs_tile_ok_q <= 1'b0;
+    end else if (cs_accept && cs_in_pkt) begin
+      cs_tile_ok_q <= cs_tile_ok;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cs_ev_late_chan <= 1'b0;
+    end else begin
+      cs_ev_late_chan <= cs_accept && cs_in_pkt && cs_late && (cs_user_sop || !cs_late_seen_q);
+    end
+  end
+
+  // half assembly
+  reg [SLV_AXIS_W-1:0] cs_hold_q;
+
+  always @(posedge clk) begin
+    if (cs_accept && !cs_row[0]) begin
+      cs_hold_q <= s_ch_tdata;
+    end
+  end
+
+  reg                  cs_wr_s1;
+  reg                  cs_wr_half_s1;
+  reg [SLV_TILE_W-1:0] cs_wr_tile_s1;
+  reg                  cs_wr_bank_s1;
+  reg [    HALF_W-1:0] cs_wr_data_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cs_wr_s1 <= 1'b0;
+    end else begin
+      cs_wr_s1 <= cs_accept && cs_row[0] && cs_tile_ok;
+    end
+  end
+
+  always @(posedge clk) begin
+    cs_wr_half_s1 <= cs_row[1];
+    cs_wr_tile_s1 <= cs_tile;
+    cs_wr_bank_s1 <= cs_wr_bank;
+    cs_wr_data_s1 <= {s_ch_tdata, cs_hold_q};
+  end
+
+  wire cs_vset_s1 = cs_wr_s1 && cs_wr_half_s1;
+
+  // bank swap and valid bits
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cs_act_bank_q <= 1'b0;
+    end else if (tm_commit) begin
+      cs_act_bank_q <= !cs_act_bank_q;
+    end
+  end
+
+  reg     [SLV_NUM_TILE-1:0] cs_valid_q[0:NUM_BANK-1];
+  wire    [    NUM_BANK-1:0] cs_clear;
+  integer                    bank_idx;
+
+  assign cs_clear[0] = (tm_commit && !cs_act_bank_q) || (tm_wr_retag && cs_act_bank_q);
+  assign cs_clear[1] = (tm_commit && cs_act_bank_q) || (tm_wr_retag && !cs_act_bank_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (bank_idx = 0; bank_idx < NUM_BANK; bank_idx = bank_idx + 1) begin
+        cs_valid_q[bank_idx] <= {SLV_NUM_TILE{1'b0}};
+      end
+    end else begin
+      for (bank_idx = 0; bank_idx < NUM_BANK; bank_idx = bank_idx + 1) begin
+        if (cs_clear[bank_idx]) begin
+          cs_valid_q[bank_idx] <= {SLV_NUM_TILE{1'b0}};
+        end else if (cs_vset_s1 && cs_wr_bank_s1 == bank_idx[0]) begin
+          cs_valid_q[bank_idx][cs_wr_tile_s1] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // noise reciprocal
+  wire                  cs_nrec_valid;
+  wire [SLV_NREC_W-1:0] cs_nrec_value;
+  wire [NREC_TAG_W-1:0] cs_nrec_tag;
+
+  slv_nrec #(
+      .TAG_W(NREC_TAG_W)
+  ) u_nrec (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .nrec_in_valid (cs_accept && cs_user_sop && cs_beat_ok),
+      .nrec_in_var   (cs_user_nvar),
+      .nrec_in_tag   ({cs_wr_bank, cs_user_alloc}),
+      .nrec_out_valid(cs_nrec_valid),
+      .nrec_out      (cs_nrec_value),
+      .nrec_out_tag  (cs_nrec_tag)
+  );
+
+  reg [SLV_NREC_W-1:0] cs_nrec_mem_q[0:NUM_BANK*SLV_NUM_ALLOC-1];
+
+  always @(posedge clk) begin
+    if (cs_nrec_valid) begin
+      cs_nrec_mem_q[cs_nrec_tag] <= cs_nrec_value;
+    end
+  end
+
+  // lookup for the ingest
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cs_tile_valid <= 1'b0;
+    end else begin
+      cs_tile_valid <= cs_valid_q[cs_act_bank_q][ing_cs_tile];
+    end
+  end
+
+  always @(posedge clk) begin
+    cs_nrec <= cs_nrec_mem_q[{cs_act_bank_q, ing_cs_alloc}];
+  end
+
+  // read for issue
+  reg                  cs_rd_s1;
+  reg [SLV_TILE_W-1:0] cs_rd_tile_s1;
+  reg [     DEPTH_W:0] cs_rd_sel_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cs_rd_s1 <= 1'b0;
+    end else begin
+      cs_rd_s1 <= dsp_cs_rd;
+    end
+  end
+
+  always @(posedge clk) begin
+    cs_rd_tile_s1 <= dsp_cs_tile;
+    cs_rd_sel_s2  <= {cs_act_bank_q, cs_rd_tile_s1[SLV_TILE_W-1-:DEPTH_W]};
+  end
+
+  // macros, indexed (bank * depth + depth) * half + half
+  wire [NUM_MACRO*HALF_W-1:0] cs_rdata;
+
+  genvar macro_idx;
+  generate
+    for (macro_idx = 0; macro_idx < NUM_MACRO; macro_idx = macro_idx + 1) begin : g_macro
+      localparam integer MACRO_HALF = macro_idx % NUM_HALF;
+      localparam integer MACRO_DEPTH_SEL = (macro_idx / NUM_HALF) % NUM_DEPTH;
+      localparam integer MACRO_BANK = macro_idx / (NUM_HALF * NUM_DEPTH);
+
+      wire cs_rd_hit = cs_rd_s1 && (cs_act_bank_q == MACRO_BANK[0])
+          && (cs_rd_tile_s1[SLV_TILE_W-1-:DEPTH_W] == MACRO_DEPTH_SEL[DEPTH_W-1:0]);
+      wire cs_wr_hit = cs_wr_s1 && (cs_wr_bank_s1 == MACRO_BANK[0])
+          && (cs_wr_tile_s1[SLV_TILE_W-1-:DEPTH_W] == MACRO_DEPTH_SEL[DEPTH_W-1:0])
+          && (cs_wr_half_s1 == MACRO_HALF[0]);
+
+      slv_ram_sp #(
+          .DEPTH(MACRO_DEPTH),
+          .WIDTH(HALF_W),
+          .AW   (MACRO_AW)
+      ) u_ram (
+          .clk  (clk),
+          .ce   (cs_rd_hit || cs_wr_hit),
+          .we   (cs_wr_hit),
+          .addr (cs_wr_hit ? cs_wr_tile_s1[MACRO_AW-1:0] : cs_rd_tile_s1[MACRO_AW-1:0]),
+          .wdata(cs_wr_data_s1),
+          .rdata(cs_rdata[macro_idx*HALF_W+:HALF_W])
+      );
+    end
+  endgenerate
+
+  assign cs_h = cs_rdata[cs_rd_sel_s2*SLV_H_W+:SLV_H_W];
+
+endmodule

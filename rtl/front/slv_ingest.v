@@ -1,0 +1,457 @@
+module slv_ingest (
+    clk,
+    rst_n,
+    port_en,
+    s_re_tvalid,
+    s_re_tready,
+    s_re_tdata,
+    s_re_tlast,
+    s_re_tuser,
+    symbol_strobe,
+    tm_act_valid,
+    tm_pend_valid,
+    tm_strobe_seen,
+    tm_commit,
+    tm_act_slot,
+    ing_commit_ok,
+    ing_ts_sym,
+    tm_ts,
+    host_act_table,
+    ing_cs_tile,
+    ing_cs_alloc,
+    cs_tile_valid,
+    cs_nrec,
+    ing_tile_desc,
+    dsp_can_issue,
+    ing_issue,
+    ing_tile_y,
+    ing_ev_tlast_missing,
+    ing_ev_early_end,
+    ing_ev_sym_seq,
+    ing_ev_erased
+);
+
+  // the shared parameter files are larger than this unit needs
+  /* verilator lint_off UNUSEDPARAM */
+  `include "slv_params.vh"
+  `include "slv_alloc.vh"
+  `include "slv_tile_desc.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire port_en;
+  input wire s_re_tvalid;
+  output wire s_re_tready;
+  input wire [SLV_AXIS_W-1:0] s_re_tdata;
+  input wire s_re_tlast;
+  input wire [SLV_SYM_W-1:0] s_re_tuser;
+  input wire symbol_strobe;
+  input wire tm_act_valid;
+  input wire tm_pend_valid;
+  input wire [SLV_NUM_SYM-1:0] tm_strobe_seen;
+  input wire tm_commit;
+  input wire [SLV_SLOT_W-1:0] tm_act_slot;
+  output wire ing_commit_ok;
+  output wire [SLV_SYM_W-1:0] ing_ts_sym;
+  input wire [SLV_TIME_W-1:0] tm_ts;
+  input wire [SLV_ATABLE_W-1:0] host_act_table;
+  output wire [SLV_TILE_W-1:0] ing_cs_tile;
+  output wire [SLV_ALLOC_W-1:0] ing_cs_alloc;
+  input wire cs_tile_valid;
+  input wire [SLV_NREC_W-1:0] cs_nrec;
+  output wire [SLV_TD_W-1:0] ing_tile_desc;
+  input wire dsp_can_issue;
+  output wire ing_issue;
+  output reg [SLV_TILE_Y_W-1:0] ing_tile_y;
+  output reg ing_ev_tlast_missing;
+  output reg ing_ev_early_end;
+  output reg ing_ev_sym_seq;
+  output reg ing_ev_erased;
+
+  localparam POS_W = 2;
+  localparam [POS_W-1:0] POS_LAST = 2'd3;
+  localparam [SLV_SC_W-1:0] SC_LAST = SLV_NUM_SC - 1;
+  localparam [SLV_SYM_W-1:0] SYM_LAST = SLV_NUM_SYM - 1;
+  localparam [SLV_TILE_VEC-1:0] VMASK_FULL = 4'b1111;
+  localparam [SLV_TILE_VEC-1:0] VMASK_ODD = 4'b1010;
+
+  // active table fields
+  wire [ SLV_NUM_ALLOC-1:0] ent_valid;
+  wire [    SLV_RNTI_W-1:0] ent_rnti                  [0:SLV_NUM_ALLOC-1];
+  wire [     SLV_PRB_W-1:0] ent_start_prb             [0:SLV_NUM_ALLOC-1];
+  wire [     SLV_PRB_W-1:0] ent_prb_count             [0:SLV_NUM_ALLOC-1];
+  wire [     SLV_SYM_W-1:0] ent_start_sym             [0:SLV_NUM_ALLOC-1];
+  wire [     SLV_SYM_W-1:0] ent_sym_count             [0:SLV_NUM_ALLOC-1];
+  wire [   SLV_NUM_SYM-1:0] ent_dmrs_mask             [0:SLV_NUM_ALLOC-1];
+  wire [ SLV_NUM_ALLOC-1:0] ent_dmrs_mode;
+  wire [  SLV_LAYERS_W-1:0] ent_layers                [0:SLV_NUM_ALLOC-1];
+  wire [     SLV_MOD_W-1:0] ent_mod                   [0:SLV_NUM_ALLOC-1];
+  wire [   SLV_SCALE_W-1:0] ent_scale                 [0:SLV_NUM_ALLOC-1];
+  wire [SLV_DEADLINE_W-1:0] ent_deadline              [0:SLV_NUM_ALLOC-1];
+  wire [ SLV_NUM_ALLOC-1:0] ent_rel;
+  reg  [    SLV_TILE_W-1:0] ent_first_q               [0:SLV_NUM_ALLOC-1];
+  reg  [    SLV_TILE_W-1:0] ent_last_q                [0:SLV_NUM_ALLOC-1];
+
+  wire [     SLV_SYM_W-1:0] ing_user_sym = s_re_tuser;
+
+  genvar ent_idx;
+  generate
+    for (ent_idx = 0; ent_idx < SLV_NUM_ALLOC; ent_idx = ent_idx + 1) begin : g_ent
+      wire [SLV_AE_W-1:0] ent = host_act_table[ent_idx*SLV_AE_W+:SLV_AE_W];
+      wire [SLV_TILE_W-1:0] ent_start_tiles;
+      wire [SLV_TILE_W-1:0] ent_end_tiles;
+      wire [SLV_SYM_W:0] ent_end_sym;
+
+      assign ent_valid[ent_idx] = ent[SLV_AE_VALID_LSB];
+      assign ent_rnti[ent_idx] = ent[SLV_AE_RNTI_LSB+:SLV_RNTI_W];
+      assign ent_start_prb[ent_idx] = ent[SLV_AE_START_PRB_LSB+:SLV_PRB_W];
+      assign ent_prb_count[ent_idx] = ent[SLV_AE_PRB_COUNT_LSB+:SLV_PRB_W];
+      assign ent_start_sym[ent_idx] = ent[SLV_AE_START_SYM_LSB+:SLV_SYM_W];
+      assign ent_sym_count[ent_idx] = ent[SLV_AE_SYM_COUNT_LSB+:SLV_SYM_W];
+      assign ent_dmrs_mask[ent_idx] = ent[SLV_AE_DMRS_MASK_LSB+:SLV_NUM_SYM];
+      assign ent_dmrs_mode[ent_idx] = ent[SLV_AE_DMRS_MODE_LSB];
+      assign ent_layers[ent_idx] = ent[SLV_AE_LAYERS_LSB+:SLV_LAYERS_W];
+      assign ent_mod[ent_idx] = ent[SLV_AE_MOD_LSB+:SLV_MOD_W];
+      assign ent_scale[ent_idx] = ent[SLV_AE_SCALE_LSB+:SLV_SCALE_W];
+      assign ent_deadline[ent_idx] = ent[SLV_AE_DEADLINE_LSB+:SLV_DEADLINE_W];
+
+      // data in the symbol offered at the port
+      assign ent_end_sym = {1'b0, ent_start_sym[ent_idx]} + {1'b0, ent_sym_count[ent_idx]};
+      assign ent_rel[ent_idx] = ent_valid[ent_idx]
+          && (ing_user_sym >= ent_start_sym[ent_idx])
+          && ({1'b0, ing_user_sym} < ent_end_sym)
+          && (ent_dmrs_mode[ent_idx] || !ent_dmrs_mask[ent_idx][ing_user_sym]);
+
+      // tile bounds, three tiles per prb
+      assign ent_start_tiles = {ent_start_prb[ent_idx], 1'b0} + {1'b0, ent_start_prb[ent_idx]};
+      assign ent_end_tiles = {ent_prb_count[ent_idx], 1'b0} + {1'b0, ent_prb_count[ent_idx]}
+          + ent_start_tiles - 1'b1;
+
+      // registered copies lag the table by one cycle, which is safe because a
+      // symbol's first tile is planned no earlier than two cycles after a commit
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ent_first_q[ent_idx] <= {SLV_TILE_W{1'b0}};
+          ent_last_q[ent_idx]  <= {SLV_TILE_W{1'b0}};
+        end else begin
+          ent_first_q[ent_idx] <= ent_start_tiles;
+          ent_last_q[ent_idx]  <= ent_end_tiles;
+        end
+      end
+    end
+  endgenerate
+
+  // framing state
+  reg ing_resync_q;
+  reg ing_in_sym_q;
+  reg ing_erase_q;
+  reg [SLV_SC_W-1:0] ing_sc_q;
+  reg [SLV_SYM_W-1:0] ing_sym_q;
+  reg ing_started_q;
+  reg [SLV_SYM_W-1:0] ing_last_sym_q;
+  reg ing_flush_q;
+  reg [SLV_SYM_W-1:0] ing_flush_sym_q;
+  reg [SLV_NUM_ALLOC-1:0] ing_rem_q;
+
+  // tile pipeline state
+  reg ing_plan_go_q;
+  reg ing_look_go_q;
+  reg ing_plan_ok_q;
+  reg ing_desc_ok_q;
+  reg ing_pl_hit_q;
+  reg ing_pl_first_q;
+  reg ing_pl_last_q;
+  reg [SLV_ALLOC_W-1:0] ing_pl_alloc_q;
+  reg [SLV_TILE_W-1:0] ing_pl_tile_q;
+  reg [SLV_TD_W-1:0] ing_desc_q;
+
+  wire [POS_W-1:0] ing_pos = ing_sc_q[POS_W-1:0];
+  wire [SLV_TILE_W-1:0] ing_tile = ing_sc_q[SLV_SC_W-1:POS_W];
+  wire ing_final = (ing_sc_q == SC_LAST);
+  wire ing_idle = !ing_in_sym_q && !ing_erase_q;
+
+  // symbol start rule
+  wire ing_strobe_ok = (ing_user_sym >= SLV_NUM_SYM) || tm_strobe_seen[ing_user_sym];
+  wire ing_belongs_act = tm_act_valid && (!ing_started_q || ing_user_sym > ing_last_sym_q)
+      && !(ing_user_sym == {SLV_SYM_W{1'b0}} && tm_pend_valid);
+  wire ing_flush_drop = ing_flush_q && (ing_user_sym == ing_flush_sym_q);
+  wire ing_first_wait = s_re_tvalid && ing_idle && !ing_resync_q && !ing_flush_drop;
+  wire [SLV_SYM_W-1:0] ing_seq_sym = ing_started_q ? ing_last_sym_q + 1'b1 : {SLV_SYM_W{1'b0}};
+
+  // port
+  reg ing_ready;
+
+  always @(*) begin
+    if (ing_resync_q) begin
+      ing_ready = 1'b1;
+    end else if (ing_in_sym_q) begin
+      if (ing_user_sym != ing_sym_q) begin
+        ing_ready = 1'b0;
+      end else if (ing_pos == POS_LAST) begin
+        ing_ready = ing_plan_ok_q && (!ing_pl_hit_q || (ing_desc_ok_q && dsp_can_issue));
+      end else begin
+        ing_ready = 1'b1;
+      end
+    end else if (ing_erase_q) begin
+      ing_ready = 1'b0;
+    end else if (ing_flush_drop) begin
+      ing_ready = 1'b1;
+    end else begin
+      ing_ready = ing_belongs_act && ing_strobe_ok;
+    end
+  end
+
+  assign s_re_tready = port_en && !tm_commit && ing_ready;
+
+  wire ing_accept = s_re_tvalid && s_re_tready;
+  wire ing_start = ing_accept && ing_first_wait;
+  wire ing_sym_beat = ing_accept && ing_in_sym_q;
+  wire ing_tile_end = ing_sym_beat && (ing_pos == POS_LAST);
+  wire ing_end_count = ing_sym_beat && ing_final;
+  wire ing_ee_index = port_en && s_re_tvalid && ing_in_sym_q && (ing_user_sym != ing_sym_q);
+  wire ing_ee_tlast = (ing_sym_beat && !ing_final && s_re_tlast) || (ing_start && s_re_tlast);
+  wire ing_early_end = ing_ee_index || ing_ee_tlast;
+
+  wire ing_norm_issue = ing_tile_end && ing_pl_hit_q;
+  wire ing_erase_issue = ing_erase_q && ing_desc_ok_q && dsp_can_issue;
+  assign ing_issue = ing_norm_issue || ing_erase_issue;
+  wire                      ing_alloc_done = ing_issue && ing_pl_last_q;
+
+  // next allocation in prb order
+  reg     [SLV_ALLOC_W-1:0] ing_next_alloc;
+  integer                   alloc_idx;
+
+  always @(*) begin
+    ing_next_alloc = {SLV_ALLOC_W{1'b0}};
+    for (alloc_idx = SLV_NUM_ALLOC - 1; alloc_idx >= 0; alloc_idx = alloc_idx - 1) begin
+      if (ing_rem_q[alloc_idx]) begin
+        ing_next_alloc = alloc_idx[SLV_ALLOC_W-1:0];
+      end
+    end
+  end
+
+  wire                  ing_any = |ing_rem_q;
+  wire [SLV_TILE_W-1:0] ing_next_first = ent_first_q[ing_next_alloc];
+  wire [SLV_TILE_W-1:0] ing_next_last = ent_last_q[ing_next_alloc];
+  wire                  ing_reached = (ing_tile >= ing_next_first);
+  wire [SLV_TILE_W-1:0] ing_plan_tile = (ing_erase_q && !ing_reached) ? ing_next_first : ing_tile;
+  wire                  ing_plan_hit = ing_any && (ing_erase_q || ing_reached);
+  wire                  ing_erase_done = ing_erase_q && ing_plan_go_q && !ing_any;
+
+  assign ing_cs_tile  = ing_plan_tile;
+  assign ing_cs_alloc = ing_next_alloc;
+
+  // framing
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_resync_q <= 1'b1;
+    end else if (symbol_strobe || (ing_accept && ing_resync_q && s_re_tlast)) begin
+      ing_resync_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_in_sym_q   <= 1'b0;
+      ing_erase_q    <= 1'b0;
+      ing_sc_q       <= {SLV_SC_W{1'b0}};
+      ing_sym_q      <= {SLV_SYM_W{1'b0}};
+      ing_last_sym_q <= {SLV_SYM_W{1'b0}};
+      ing_rem_q      <= {SLV_NUM_ALLOC{1'b0}};
+    end else if (ing_start) begin
+      ing_in_sym_q   <= !s_re_tlast;
+      ing_erase_q    <= s_re_tlast;
+      ing_sc_q       <= {{(SLV_SC_W - 1) {1'b0}}, 1'b1};
+      ing_sym_q      <= ing_user_sym;
+      ing_last_sym_q <= ing_user_sym;
+      ing_rem_q      <= ent_rel;
+    end else if (ing_end_count) begin
+      ing_in_sym_q <= 1'b0;
+      ing_sc_q     <= {SLV_SC_W{1'b0}};
+      ing_rem_q    <= {SLV_NUM_ALLOC{1'b0}};
+    end else if (ing_sym_beat) begin
+      ing_sc_q <= ing_sc_q + 1'b1;
+      if (s_re_tlast) begin
+        ing_in_sym_q <= 1'b0;
+        ing_erase_q  <= 1'b1;
+      end
+      if (ing_alloc_done) begin
+        ing_rem_q[ing_pl_alloc_q] <= 1'b0;
+      end
+    end else if (ing_ee_index) begin
+      ing_in_sym_q <= 1'b0;
+      ing_erase_q  <= 1'b1;
+    end else if (ing_erase_issue) begin
+      ing_sc_q <= {ing_pl_tile_q + 1'b1, {POS_W{1'b0}}};
+      if (ing_alloc_done) begin
+        ing_rem_q[ing_pl_alloc_q] <= 1'b0;
+      end
+    end else if (ing_erase_done) begin
+      ing_erase_q <= 1'b0;
+      ing_sc_q    <= {SLV_SC_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_started_q <= 1'b0;
+    end else if (tm_commit) begin
+      ing_started_q <= 1'b0;
+    end else if (ing_start) begin
+      ing_started_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_flush_q     <= 1'b0;
+      ing_flush_sym_q <= {SLV_SYM_W{1'b0}};
+    end else if (ing_end_count && !s_re_tlast) begin
+      ing_flush_q     <= 1'b1;
+      ing_flush_sym_q <= ing_sym_q;
+    end else if (ing_start || (ing_accept && ing_idle && ing_flush_drop && s_re_tlast)) begin
+      ing_flush_q <= 1'b0;
+    end
+  end
+
+  // tile pipeline: plan, channel lookup, descriptor
+  wire ing_replan = ing_start || (ing_tile_end && !ing_final) || ing_early_end || ing_erase_issue;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_plan_go_q <= 1'b0;
+      ing_look_go_q <= 1'b0;
+      ing_plan_ok_q <= 1'b0;
+      ing_desc_ok_q <= 1'b0;
+    end else if (ing_replan) begin
+      ing_plan_go_q <= 1'b1;
+      ing_look_go_q <= 1'b0;
+      ing_plan_ok_q <= 1'b0;
+      ing_desc_ok_q <= 1'b0;
+    end else if (ing_end_count) begin
+      ing_plan_go_q <= 1'b0;
+      ing_look_go_q <= 1'b0;
+      ing_plan_ok_q <= 1'b0;
+      ing_desc_ok_q <= 1'b0;
+    end else begin
+      ing_plan_go_q <= 1'b0;
+      ing_look_go_q <= ing_plan_go_q && ing_plan_hit;
+      if (ing_plan_go_q) begin
+        ing_plan_ok_q <= !ing_erase_q || ing_any;
+      end
+      if (ing_look_go_q) begin
+        ing_desc_ok_q <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_pl_hit_q   <= 1'b0;
+      ing_pl_first_q <= 1'b0;
+      ing_pl_last_q  <= 1'b0;
+      ing_pl_alloc_q <= {SLV_ALLOC_W{1'b0}};
+      ing_pl_tile_q  <= {SLV_TILE_W{1'b0}};
+    end else if (ing_plan_go_q) begin
+      ing_pl_hit_q   <= ing_plan_hit;
+      ing_pl_first_q <= (ing_plan_tile == ing_next_first);
+      ing_pl_last_q  <= (ing_plan_tile == ing_next_last);
+      ing_pl_alloc_q <= ing_next_alloc;
+      ing_pl_tile_q  <= ing_plan_tile;
+    end
+  end
+
+  // symbol timestamp
+  reg                  ing_time_go_q;
+  reg [SLV_TIME_W-1:0] ing_time_q;
+
+  assign ing_ts_sym = ing_sym_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_time_go_q <= 1'b0;
+    end else begin
+      ing_time_go_q <= ing_start;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ing_time_go_q) begin
+      ing_time_q <= tm_ts;
+    end
+  end
+
+  // descriptor
+  wire [ SLV_NUM_SYM-1:0] ing_pl_dmrs_mask = ent_dmrs_mask[ing_pl_alloc_q];
+  wire                    ing_pl_dmrs = ing_pl_dmrs_mask[ing_sym_q];
+  wire [SLV_TILE_VEC-1:0] ing_vmask = ing_pl_dmrs ? VMASK_ODD : VMASK_FULL;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_desc_q <= {SLV_TD_W{1'b0}};
+    end else if (ing_look_go_q) begin
+      ing_desc_q[SLV_TD_ALLOC_LSB+:SLV_ALLOC_W]       <= ing_pl_alloc_q;
+      ing_desc_q[SLV_TD_RNTI_LSB+:SLV_RNTI_W]         <= ent_rnti[ing_pl_alloc_q];
+      ing_desc_q[SLV_TD_LAYERS_LSB+:SLV_LAYERS_W]     <= ent_layers[ing_pl_alloc_q];
+      ing_desc_q[SLV_TD_MOD_LSB+:SLV_MOD_W]           <= ent_mod[ing_pl_alloc_q];
+      ing_desc_q[SLV_TD_SCALE_LSB+:SLV_SCALE_W]       <= ent_scale[ing_pl_alloc_q];
+      ing_desc_q[SLV_TD_NREC_LSB+:SLV_NREC_W]         <= cs_nrec;
+      ing_desc_q[SLV_TD_VMASK_LSB+:SLV_TILE_VEC]      <= ing_vmask;
+      ing_desc_q[SLV_TD_FIRST_LSB]                    <= ing_pl_first_q;
+      ing_desc_q[SLV_TD_LAST_LSB]                     <= ing_pl_last_q;
+      ing_desc_q[SLV_TD_SLOT_LSB+:SLV_SLOT_W]         <= tm_act_slot;
+      ing_desc_q[SLV_TD_SYM_LSB+:SLV_SYM_W]           <= ing_sym_q;
+      ing_desc_q[SLV_TD_TIME_LSB+:SLV_TIME_W]         <= ing_time_q;
+      ing_desc_q[SLV_TD_ERASE_LSB]                    <= ing_erase_q || !cs_tile_valid;
+      ing_desc_q[SLV_TD_DEADLINE_LSB+:SLV_DEADLINE_W] <= ent_deadline[ing_pl_alloc_q];
+      ing_desc_q[SLV_TD_TILE_LSB+:SLV_TILE_W]         <= ing_pl_tile_q;
+    end
+  end
+
+  assign ing_tile_desc = ing_desc_q;
+
+  // tile vectors
+  reg [SLV_VEC_W-1:0] ing_buf_q[0:SLV_TILE_VEC-2];
+  wire [SLV_TILE_VEC-1:0] ing_desc_vmask = ing_desc_q[SLV_TD_VMASK_LSB+:SLV_TILE_VEC];
+
+  always @(posedge clk) begin
+    if (ing_accept && ing_pos != POS_LAST) begin
+      ing_buf_q[ing_pos] <= s_re_tdata;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ing_erase_issue) begin
+      ing_tile_y <= {SLV_TILE_Y_W{1'b0}};
+    end else if (ing_norm_issue) begin
+      ing_tile_y <= {
+        s_re_tdata & {SLV_VEC_W{ing_desc_vmask[3]}},
+        ing_buf_q[2] & {SLV_VEC_W{ing_desc_vmask[2]}},
+        ing_buf_q[1] & {SLV_VEC_W{ing_desc_vmask[1]}},
+        ing_buf_q[0] & {SLV_VEC_W{ing_desc_vmask[0]}}
+      };
+    end
+  end
+
+  // events
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_ev_tlast_missing <= 1'b0;
+      ing_ev_early_end     <= 1'b0;
+      ing_ev_sym_seq       <= 1'b0;
+      ing_ev_erased        <= 1'b0;
+    end else begin
+      ing_ev_tlast_missing <= ing_end_count && !s_re_tlast;
+      ing_ev_early_end     <= ing_early_end;
+      ing_ev_sym_seq       <= ing_start && (ing_user_sym != ing_seq_sym);
+      ing_ev_erased        <= ing_issue && ing_desc_q[SLV_TD_ERASE_LSB];
+    end
+  end
+
+  // commit window
+  assign ing_commit_ok = ing_idle && (!tm_act_valid
+      || (ing_started_q && ing_last_sym_q == SYM_LAST)
+      || (ing_first_wait && !ing_belongs_act));
+
+endmodule
