@@ -1,2 +1,8 @@
 // cycles from the first cycle of a candidate window to the vector's llrs
-localparam SLV_SOFT_LAT = 16;
+localparam SLV_SOFT_LAT = 15;
+
+// per-vector gain: mantissa, and the right shift of the distance product less one
+localparam SLV_SOFT_GAIN_W = 16;
+localparam SLV_SOFT_SHIFT_W = 8;
+localparam SLV_SOFT_ROUND_W = 14;
+localparam SLV_SOFT_LLR_MAX = 4095;

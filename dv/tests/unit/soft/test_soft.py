@@ -1,0 +1,401 @@
+import itertools
+import re
+from pathlib import Path
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+from py3gpp import nrSymbolModulate
+
+from common import slv_runner
+from model import soft_model
+
+SEED_SOFT_UNIT = 5100
+SEED_SOFT_RANDOM = 5101
+SEED_SOFT_RELAXED = 5102
+SEED_SOFT_ERASE = 5103
+SEED_SOFT_SATURATION = 5104
+SEED_SOFT_FLOAT = 5105
+SEED_SOFT_PARTIAL = 5106
+
+SLOTS = 20
+PER_CYCLE = 2
+PERIOD = 10
+PAM_W = 5
+PED_W = 24
+PED_MAX = (1 << PED_W) - 1
+LLR_W = 13
+LLR_MAX = 4095
+MOD_NAMES = ("QPSK", "16QAM", "64QAM", "256QAM")
+MOD_ORDER = (4, 16, 64, 256)
+RTL_DIR = Path(__file__).resolve().parents[4] / "rtl"
+
+
+def soft_latency():
+    text = (RTL_DIR / "include" / "slv_soft.vh").read_text()
+    return int(re.search(r"localparam\s+SLV_SOFT_LAT\s*=\s*(\d+)", text).group(1))
+
+
+def pam_levels(mod):
+    top = (1 << (mod + 1)) - 1
+    return list(range(-top, top + 1, 2))
+
+
+def random_path(rng, layers, mod):
+    levels = pam_levels(mod)
+    path = [0] * 8
+    for p in range(layers):
+        path[2 * p] = int(rng.choice(levels))
+        path[2 * p + 1] = int(rng.choice(levels))
+    return path
+
+
+def random_perm(rng, layers):
+    return [int(x) for x in rng.permutation(layers)] + list(range(layers, 4))
+
+
+def random_nrec(rng, exp_range=(-14, 6)):
+    mant = int(rng.integers(1 << 15, 1 << 16))
+    exp = int(rng.integers(exp_range[0], exp_range[1] + 1))
+    return soft_model.nrec_code(mant, exp)
+
+
+def random_window(rng, layers, mod, invalid_prob=0.2, spread_log2=None):
+    """20 slots with the best path in slot 0 and some invalid slots."""
+    best = int(rng.integers(0, 1 << 20))
+    spread = 1 << (int(rng.integers(6, 20)) if spread_log2 is None else spread_log2)
+    cands = [(random_path(rng, layers, mod), best)]
+    for _ in range(SLOTS - 1):
+        if rng.random() < invalid_prob:
+            cands.append(None)
+            continue
+        roll = rng.random()
+        if roll < 0.05:
+            ped = best
+        elif roll < 0.08:
+            ped = PED_MAX
+        else:
+            ped = min(PED_MAX, best + int(rng.integers(0, spread)))
+        cands.append((random_path(rng, layers, mod), ped))
+    return cands
+
+
+def random_case(rng, layers, mod, invalid_prob=0.2, erase=0, perm=None):
+    """A window with a noise reciprocal that puts typical llrs near the middle of the clip range."""
+    spread_log2 = int(rng.integers(6, 20))
+    cands = random_window(rng, layers, mod, invalid_prob, spread_log2)
+    scale = int(rng.integers(1, 256))
+    exp = 13 - spread_log2 + int(np.log2((2, 10, 42, 170)[mod])) - int(np.log2(scale / 16)) + int(rng.integers(-3, 3))
+    exp = max(-32, min(31, exp))
+    nrec = soft_model.nrec_code(int(rng.integers(1 << 15, 1 << 16)), exp)
+    return make_item(cands, layers, mod, scale, nrec, erase, random_perm(rng, layers) if perm is None else perm)
+
+
+def make_item(cands, layers, mod, scale, nrec, erase, perm):
+    return {"cands": cands, "layers": layers, "mod": mod, "scale": scale, "nrec": nrec, "erase": erase,
+            "perm": perm}
+
+
+def pack_slot(cand):
+    path, ped = cand
+    bits = 0
+    for j, a in enumerate(path):
+        bits |= (a & ((1 << PAM_W) - 1)) << (j * PAM_W)
+    return bits, ped
+
+
+def unpack_llr(word):
+    out = []
+    for i in range(32):
+        x = (word >> (i * LLR_W)) & ((1 << LLR_W) - 1)
+        out.append(x - (1 << LLR_W) if x >> (LLR_W - 1) else x)
+    return out
+
+
+def schedule(items, gaps):
+    """Start cycles for the items, each gap is extra idle cycles after the previous window."""
+    starts = []
+    cycle = 4
+    for gap in gaps[:len(items)]:
+        cycle += gap
+        starts.append(cycle)
+        cycle += PERIOD
+    return starts
+
+
+async def run_windows(dut, items, starts, rng):
+    """Drive the windows at their start cycles and return the outputs seen, by cycle."""
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    dut.rst_n.value = 0
+    idle(dut, rng)
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+    by_cycle = {}
+    for item, start in zip(items, starts):
+        for c in range(PERIOD):
+            by_cycle[start + c] = (item, c)
+    last = max(starts) + soft_latency() + 4
+    seen = []
+    for cycle in range(last):
+        await RisingEdge(dut.clk)
+        if cycle in by_cycle:
+            item, c = by_cycle[cycle]
+            drive_window_cycle(dut, item, c, rng)
+        else:
+            idle(dut, rng)
+        await ReadOnly()
+        if int(dut.soft_llr_valid.value):
+            seen.append((cycle, unpack_llr(dut.soft_llr.value.to_unsigned())))
+    return seen
+
+
+def idle(dut, rng):
+    """No window: candidate data and vector fields carry noise, valids are low."""
+    dut.kb_cand_start.value = 0
+    dut.kb_cand_valid.value = 0
+    dut.kb_cand_path.value = int(rng.integers(0, 1 << 40)) | (int(rng.integers(0, 1 << 40)) << 40)
+    dut.kb_cand_ped.value = int(rng.integers(0, 1 << 48))
+    dut.soft_in_layers.value = int(rng.integers(0, 8))
+    dut.soft_in_mod.value = int(rng.integers(0, 4))
+    dut.soft_in_scale.value = int(rng.integers(0, 256))
+    dut.soft_in_nrec.value = int(rng.integers(0, 1 << 22))
+    dut.soft_in_erase.value = int(rng.integers(0, 2))
+    dut.soft_in_perm.value = int(rng.integers(0, 256))
+
+
+def drive_window_cycle(dut, item, c, rng):
+    valid = 0
+    path_word = 0
+    ped_word = 0
+    for s in range(PER_CYCLE):
+        cand = item["cands"][c * PER_CYCLE + s]
+        if cand is None:
+            path_bits = int(rng.integers(0, 1 << 40))
+            ped = int(rng.integers(0, 1 << 24))
+        else:
+            valid |= 1 << s
+            path_bits, ped = pack_slot(cand)
+        path_word |= path_bits << (s * 8 * PAM_W)
+        ped_word |= ped << (s * PED_W)
+    dut.kb_cand_valid.value = valid
+    dut.kb_cand_path.value = path_word
+    dut.kb_cand_ped.value = ped_word
+    if c == 0:
+        dut.kb_cand_start.value = 1
+        dut.soft_in_layers.value = item["layers"]
+        dut.soft_in_mod.value = item["mod"]
+        dut.soft_in_scale.value = item["scale"]
+        dut.soft_in_nrec.value = item["nrec"]
+        dut.soft_in_erase.value = item["erase"]
+        dut.soft_in_perm.value = soft_model.encode_perm(item["perm"])
+    else:
+        idle_fields = rng.integers(0, 1 << 20)
+        dut.kb_cand_start.value = 0
+        dut.soft_in_layers.value = int(idle_fields & 7)
+        dut.soft_in_mod.value = int((idle_fields >> 3) & 3)
+        dut.soft_in_scale.value = int((idle_fields >> 5) & 255)
+        dut.soft_in_nrec.value = int(rng.integers(0, 1 << 22))
+        dut.soft_in_erase.value = int((idle_fields >> 13) & 1)
+        dut.soft_in_perm.value = int((idle_fields >> 14) & 255)
+
+
+def expected(item):
+    return soft_model.soft_vector(item["cands"], item["layers"], item["mod"], item["scale"], item["nrec"],
+                                  item["erase"], item["perm"])
+
+
+def check_against_model(dut, items, starts, seen):
+    lat = soft_latency()
+    assert [cycle for cycle, _ in seen] == [s + lat for s in starts], "llr valid cycles differ from start + SLV_SOFT_LAT"
+    for n, (item, (_, got)) in enumerate(zip(items, seen)):
+        want = expected(item)
+        if got != want:
+            bad = [i for i in range(32) if got[i] != want[i]]
+            raise AssertionError(f"vector {n} layers {item['layers']} mod {item['mod']} perm {item['perm']}: "
+                                 f"index {bad[:6]} got {[got[i] for i in bad[:6]]} want {[want[i] for i in bad[:6]]}")
+    dut._log.info("%d vectors bit-exact, latency %d cycles", len(items), lat)
+
+
+def nr_bit_table(mod):
+    """Odd-integer point (I, Q) -> NR bits b0.., from the NR modulation mapper."""
+    bits_per_symbol = 2 * (mod + 1)
+    table = {}
+    for n in range(1 << bits_per_symbol):
+        bits = [(n >> (bits_per_symbol - 1 - k)) & 1 for k in range(bits_per_symbol)]
+        symbol = nrSymbolModulate(np.array(bits), MOD_NAMES[mod])[0] * np.sqrt(2 * (MOD_ORDER[mod] - 1) / 3)
+        table[(int(round(symbol.real)), int(round(symbol.imag)))] = bits
+    return table
+
+
+@cocotb.test()
+async def soft_random_all_modes(dut):
+    """Every layer count, modulation and order of the active layers, full rate then random gaps."""
+    rng = np.random.default_rng(SEED_SOFT_RANDOM)
+    items = []
+    for layers, mod in itertools.product(range(1, 5), range(4)):
+        for order in itertools.permutations(range(layers)):
+            items.append(random_case(rng, layers, mod, perm=list(order) + list(range(layers, 4))))
+    for n in range(150):
+        layers = int(rng.integers(1, 5))
+        mod = int(rng.integers(0, 4))
+        if n % 10:
+            items.append(random_case(rng, layers, mod, invalid_prob=float(rng.random())))
+        else:
+            # any scale, zero included, and any exponent
+            items.append(make_item(random_window(rng, layers, mod), layers, mod, int(rng.integers(0, 256)),
+                                   random_nrec(rng, (-32, 31)), 0, random_perm(rng, layers)))
+    half = len(items) // 2
+    gaps = [0] * half + [int(x) for x in rng.integers(0, 6, len(items) - half)]
+    starts = schedule(items, gaps)
+    seen = await run_windows(dut, items, starts, rng)
+    check_against_model(dut, items, starts, seen)
+
+    # keep the case mix honest: most active llrs must lie strictly inside the clip range
+    inner = 0
+    active = 0
+    for item, (_, got) in zip(items, seen):
+        for l in range(item["layers"]):
+            for b in range(2 * (item["mod"] + 1)):
+                active += 1
+                inner += 0 < abs(got[l * 8 + b]) < LLR_MAX
+    dut._log.info("%d of %d active llrs inside the clip range", inner, active)
+    assert inner > active // 3
+
+
+@cocotb.test()
+async def soft_relaxed_clip(dut):
+    """Missing counter-hypotheses take the clip value with the best path's sign."""
+    rng = np.random.default_rng(SEED_SOFT_RELAXED)
+    items = []
+    for layers, mod in itertools.product(range(1, 5), range(4)):
+        cands = [(random_path(rng, layers, mod), int(rng.integers(0, 1 << 20)))] + [None] * (SLOTS - 1)
+        items.append(make_item(cands, layers, mod, int(rng.integers(1, 256)), random_nrec(rng), 0,
+                               random_perm(rng, layers)))
+    for layers, mod in itertools.product(range(1, 5), range(4)):
+        # candidates that differ from the best path in the in-phase value of sorted position 0 only
+        best = random_path(rng, layers, mod)
+        base = int(rng.integers(0, 1 << 20))
+        cands = [(best, base)]
+        for k in range(SLOTS - 1):
+            path = list(best)
+            path[0] = int(rng.choice(pam_levels(mod)))
+            cands.append((path, base + 1 + int(rng.integers(0, 1 << 12))) if k % 3 else None)
+        items.append(make_item(cands, layers, mod, int(rng.integers(1, 256)), random_nrec(rng), 0,
+                               random_perm(rng, layers)))
+    starts = schedule(items, [0] * len(items))
+    seen = await run_windows(dut, items, starts, rng)
+    check_against_model(dut, items, starts, seen)
+
+    # independent check of the lone-path windows through the NR mapper
+    for item, (_, got) in zip(items[:16], seen[:16]):
+        table = nr_bit_table(item["mod"])
+        path = item["cands"][0][0]
+        for p in range(item["layers"]):
+            layer = item["perm"][p]
+            bits = table[(path[2 * p], path[2 * p + 1])]
+            for b, bit in enumerate(bits):
+                assert got[layer * 8 + b] == (-LLR_MAX if bit else LLR_MAX)
+    relaxed = sum(1 for item, (_, got) in zip(items[16:], seen[16:])
+                  for i in range(32) if abs(got[i]) == LLR_MAX)
+    assert relaxed > 0
+
+
+@cocotb.test()
+async def soft_erased(dut):
+    """Erased vectors give zero llrs on the normal schedule, between ordinary ones."""
+    rng = np.random.default_rng(SEED_SOFT_ERASE)
+    items = []
+    for n in range(24):
+        layers = int(rng.integers(1, 5))
+        mod = int(rng.integers(0, 4))
+        items.append(random_case(rng, layers, mod, erase=n % 2))
+    starts = schedule(items, [0] * len(items))
+    seen = await run_windows(dut, items, starts, rng)
+    check_against_model(dut, items, starts, seen)
+    for item, (_, got) in zip(items, seen):
+        if item["erase"]:
+            assert got == [0] * 32
+        else:
+            assert any(got)
+
+
+@cocotb.test()
+async def soft_saturation(dut):
+    """Largest noise reciprocal and scale saturate every decided bit at the clip value."""
+    rng = np.random.default_rng(SEED_SOFT_SATURATION)
+    items = []
+    for layers, mod in itertools.product(range(1, 5), range(4)):
+        items.append(make_item(random_window(rng, layers, mod, invalid_prob=0.0), layers, mod, 255,
+                               soft_model.nrec_code(0xFFFF, 31), 0, random_perm(rng, layers)))
+    starts = schedule(items, [0] * len(items))
+    seen = await run_windows(dut, items, starts, rng)
+    check_against_model(dut, items, starts, seen)
+    for item, (_, got) in zip(items, seen):
+        d0, d1 = soft_model.min_distances(item["cands"], item["mod"])
+        for p in range(item["layers"]):
+            for b in range(2 * (item["mod"] + 1)):
+                i = p * 8 + b
+                value = got[item["perm"][p] * 8 + b]
+                if d0[i] is None or d1[i] is None or d0[i] != d1[i]:
+                    assert abs(value) == LLR_MAX
+                else:
+                    assert value == 0
+
+
+@cocotb.test()
+async def soft_float_max_log(dut):
+    """One layer, QPSK and 16-QAM, full candidate list: llrs match floating-point max-log."""
+    rng = np.random.default_rng(SEED_SOFT_FLOAT)
+    items = []
+    refs = []
+    for mod in (0, 1):
+        table = nr_bit_table(mod)
+        points = list(table)
+        for _ in range(30):
+            r = np.triu(rng.normal(size=(2, 2)))
+            r[0, 0] = abs(r[0, 0]) + 0.3
+            r[1, 1] = abs(r[1, 1]) + 0.3
+            a_true = np.array(points[int(rng.integers(0, len(points)))], dtype=float)
+            z = r @ a_true + rng.normal(scale=0.4, size=2)
+            peds = [float(np.sum((z - r @ np.array(pt, dtype=float)) ** 2)) for pt in points]
+            order = np.argsort(peds)
+            cands = [([points[k][0], points[k][1], 0, 0, 0, 0, 0, 0], min(PED_MAX, int(peds[k] * 256)))
+                     for k in order]
+            cands += [None] * (SLOTS - len(cands))
+            nrec_value = float(2.0 ** rng.uniform(-2, 2))
+            exp = int(np.floor(np.log2(nrec_value)))
+            mant = int(nrec_value / 2.0**exp * 32768)
+            scale = int(rng.integers(8, 40))
+            items.append(make_item(cands, 1, mod, scale, soft_model.nrec_code(mant, exp), 0, [0, 1, 2, 3]))
+
+            gain = (1.0 / (2, 10)[mod]) * mant / 32768 * 2.0**exp * scale / 16 * 128
+            ref = []
+            for b in range(2 * (mod + 1)):
+                d0 = min(peds[k] for k, pt in enumerate(points) if table[pt][b] == 0)
+                d1 = min(peds[k] for k, pt in enumerate(points) if table[pt][b] == 1)
+                ref.append(((d1 - d0) * gain, gain))
+            refs.append(ref)
+    starts = schedule(items, [0] * len(items))
+    seen = await run_windows(dut, items, starts, rng)
+    check_against_model(dut, items, starts, seen)
+    worst = 0.0
+    for ref, (_, got) in zip(refs, seen):
+        for b, (value, gain) in enumerate(ref):
+            clipped = max(-LLR_MAX, min(LLR_MAX, value))
+            # two distances truncated to 1/256, gain tables to 2^-14, output rounded to half a step
+            tol = 2.0 / 256 * gain + abs(value) * 2.0**-14 + 0.5 + 1e-9
+            err = abs(got[b] - clipped)
+            worst = max(worst, err / tol)
+            assert err <= tol, f"bit {b}: rtl {got[b]} float {value:.3f} tol {tol:.3f}"
+        assert all(x == 0 for x in got[len(ref):])
+    dut._log.info("worst error against float max-log: %.3f of tolerance", worst)
+
+
+def test_soft():
+    slv_runner.run("soft", "slv_soft", "test_soft", Path(__file__).parent,
+                   [RTL_DIR / "lane" / "slv_soft.v", RTL_DIR / "lane" / "slv_soft_gain.v",
+                    RTL_DIR / "lane" / "slv_soft_llr.v"],
+                   SEED_SOFT_UNIT, extra_sources=[RTL_DIR / "checkers" / "slv_soft_chk.sv"])
