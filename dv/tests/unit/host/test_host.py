@@ -1,0 +1,499 @@
+import random
+import re
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import RisingEdge, Timer
+from cocotbext.apb import Apb4Bus, ApbMaster
+
+from common import slv_runner
+from host_model import FIELDS, NUM_ALLOC, NUM_CNT, P, HostModel, read_include
+
+SEED_HOST = 2207
+SEED_HOST_EVENTS = 2211
+SEED_HOST_SOAK = 2213
+SEED_HOST_TABLES = 2217
+
+CLOCK_NS = 10
+SOAK_CYCLES = 4000
+
+HEADER = Path(__file__).resolve().parents[4] / "sw" / "slv_regs.h"
+
+# unmapped byte addresses sampled from every hole of the map
+HOLE_ADDRESSES = [0x020, 0x024, 0x03C, 0x060, 0x07C, 0x0A0, 0x0FC, 0x400, 0x404, 0x7F0, 0x800, 0xC00,
+                  0xFFC]
+MISALIGNED_ADDRESSES = [0x001, 0x002, 0x003, 0x005, 0x041, 0x102, 0x1FF, 0x203, 0x301]
+
+
+class HostBench:
+    """Drives slv_host one clock at a time and checks every output against the model."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.model = HostModel()
+        self.cycles = 0
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        dut.rst_n.value = 0
+        dut.port_en.value = 0
+        for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot"):
+            getattr(dut, "s_apb_" + name).value = 0
+        dut.tm_capture.value = 0
+        dut.tm_commit.value = 0
+        dut.ev_pulse.value = 0
+        self.drive_timing()
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await RisingEdge(dut.clk)
+        dut.port_en.value = 1
+
+    def drive_timing(self):
+        tm = self.model.tm
+        self.dut.tm_slot_next.value = tm["slot_next"]
+        self.dut.tm_pend_valid.value = tm["pend_valid"]
+        self.dut.tm_act_valid.value = tm["act_valid"]
+        self.dut.tm_deferred.value = tm["deferred"]
+        self.dut.tm_pend_slot.value = tm["pend_slot"]
+        self.dut.tm_act_slot.value = tm["act_slot"]
+
+    def check_outputs(self):
+        dut, model = self.dut, self.model
+        assert int(dut.irq.value) == model.irq, f"irq at cycle {self.cycles}"
+        assert int(dut.host_armed.value) == model.armed, f"host_armed at cycle {self.cycles}"
+        assert int(dut.host_slot_load.value) == model.slot_load, f"host_slot_load at cycle {self.cycles}"
+        if model.slot_load:
+            assert int(dut.host_slot_value.value) == model.slot_value
+        assert int(dut.host_act_table.value) == model.act_table(), f"host_act_table at cycle {self.cycles}"
+
+    async def step(self, phase=None, access=None, capture=0, commit=0, events=0, port_en=1):
+        """One cycle: drive inputs after the edge, check outputs, then take the next edge."""
+        dut, model = self.dut, self.model
+        dut.port_en.value = port_en
+        dut.tm_capture.value = capture
+        dut.tm_commit.value = commit
+        dut.ev_pulse.value = events
+        self.drive_timing()
+        if access is not None:
+            write, addr, data, strb = access
+            dut.s_apb_psel.value = 1
+            dut.s_apb_penable.value = int(phase == "access")
+            dut.s_apb_pwrite.value = write
+            dut.s_apb_paddr.value = addr
+            dut.s_apb_pwdata.value = data
+            dut.s_apb_pstrb.value = strb
+            dut.s_apb_pprot.value = random.randrange(8)
+        else:
+            dut.s_apb_psel.value = 0
+            dut.s_apb_penable.value = 0
+        await Timer(1, "ns")
+        self.check_outputs()
+        assert int(dut.s_apb_pready.value) == port_en
+        completing = access is not None and phase == "access" and port_en
+        response = None
+        if completing:
+            response = (int(dut.s_apb_pslverr.value), int(dut.s_apb_prdata.value))
+        else:
+            assert int(dut.s_apb_pslverr.value) == 0
+        expected = model.cycle(access if completing else None, capture, commit, events)
+        if completing:
+            error, rdata = expected
+            assert response[0] == int(error), f"pslverr for {access}"
+            if not access[0]:
+                assert response[1] == rdata, f"read {access[1]:#05x}: {response[1]:#x} != {rdata:#x}"
+        await RisingEdge(dut.clk)
+        self.cycles += 1
+        return response
+
+    async def access(self, write, addr, data=0, strb=0xF, capture=0, commit=0, events=0,
+                     setup_capture=0, setup_commit=0, setup_events=0):
+        """One APB transfer, the setup cycle and then the access cycle."""
+        await self.step("setup", (write, addr, data, strb), setup_capture, setup_commit, setup_events)
+        return await self.step("access", (write, addr, data, strb), capture, commit, events)
+
+    async def write(self, addr, data, strb=0xF, **kwargs):
+        return await self.access(1, addr, data, strb, **kwargs)
+
+    async def read(self, addr, **kwargs):
+        return await self.access(0, addr, **kwargs)
+
+    async def idle(self, cycles=1, **kwargs):
+        for _ in range(cycles):
+            await self.step(**kwargs)
+
+    async def write_entry(self, entry, fields):
+        values = {name: 0 for name, *_ in FIELDS}
+        values.update(fields)
+        for word in range(4):
+            data = 0
+            for name, field_word, lsb, width, _ in FIELDS:
+                if field_word == word:
+                    data |= (values[name] & ((1 << width) - 1)) << lsb
+            await self.write(P["SLV_REG_SHADOW_BASE"] + 16 * entry + 4 * word, data)
+
+    async def read_all(self):
+        """Read every mapped register and table word, each checked against the model."""
+        for addr in (P["SLV_REG_ID"], P["SLV_REG_SLOT_NEXT"], P["SLV_REG_ALLOC_COUNT"], P["SLV_REG_ARM"],
+                     P["SLV_REG_STATUS"], P["SLV_REG_IRQ_STATUS"], P["SLV_REG_IRQ_MASK"],
+                     P["SLV_REG_CNT_CLEAR"]):
+            await self.read(addr)
+        for n in range(NUM_CNT):
+            await self.read(P["SLV_REG_CNT_BASE"] + 4 * n)
+        for base in ("SLV_REG_SHADOW_BASE", "SLV_REG_PENDING_BASE", "SLV_REG_ACTIVE_BASE"):
+            for offset in range(0, 16 * NUM_ALLOC, 4):
+                await self.read(P[base] + offset)
+
+
+def good_entry(start_prb, prb_count, rnti=0x100, layers=2):
+    return dict(rnti=rnti, start_prb=start_prb, prb_count=prb_count, start_sym=0, sym_count=14,
+                dmrs_mask=0x0004, dmrs_mode=1, layers=layers, mod=1, scale=0x10, deadline=3000)
+
+
+def random_entry(rng):
+    return {name: rng.randrange(1 << width) for name, _, _, width, _ in FIELDS}
+
+
+@cocotb.test()
+async def host_reset_and_apb_master(dut):
+    """Every register through the APB master: reset values, read/write, PSTRB, errors."""
+    random.seed(SEED_HOST)
+    bench = HostBench(dut)
+    await bench.start()
+    model = bench.model
+    apb = ApbMaster(Apb4Bus.from_prefix(dut, "s_apb"), dut.clk)
+
+    async def master_read(addr):
+        value = await apb.read(addr)
+        value = int.from_bytes(value, "little")
+        expected_error, expected = model.response(0, addr, 0, 0xF)
+        assert not expected_error
+        assert value == expected, f"read {addr:#05x}: {value:#x} != {expected:#x}"
+        model.cycle((0, addr, 0, 0xF))
+
+    async def master_write(addr, data, strb=0xF):
+        error, _ = model.response(1, addr, data, strb)
+        await apb.write(addr, data, strb=strb, error_expected=error)
+        model.cycle((1, addr, data, strb))
+
+    # reset values
+    for addr in [P["SLV_REG_ID"], P["SLV_REG_SLOT_NEXT"], P["SLV_REG_ALLOC_COUNT"], P["SLV_REG_ARM"],
+                 P["SLV_REG_STATUS"], P["SLV_REG_IRQ_STATUS"], P["SLV_REG_IRQ_MASK"], P["SLV_REG_CNT_CLEAR"]]:
+        await master_read(addr)
+    for n in range(NUM_CNT):
+        await master_read(P["SLV_REG_CNT_BASE"] + 4 * n)
+
+    # read/write registers with byte strobes
+    for addr in (P["SLV_REG_ALLOC_COUNT"], P["SLV_REG_ARM"], P["SLV_REG_IRQ_MASK"]):
+        for _ in range(6):
+            await master_write(addr, random.getrandbits(32), strb=random.randrange(16))
+            await master_read(addr)
+    for value in (16, 17, 31, 0, 9):
+        await master_write(P["SLV_REG_ALLOC_COUNT"], value)
+        await master_read(P["SLV_REG_ALLOC_COUNT"])
+
+    # shadow table, every word, random strobes
+    for entry in range(NUM_ALLOC):
+        for word in range(4):
+            addr = P["SLV_REG_SHADOW_BASE"] + 16 * entry + 4 * word
+            await master_write(addr, random.getrandbits(32))
+            await master_write(addr, random.getrandbits(32), strb=random.randrange(16))
+            await master_read(addr)
+
+    # read-only registers refuse writes and keep their value
+    for addr in (P["SLV_REG_ID"], P["SLV_REG_STATUS"], P["SLV_REG_CNT_BASE"], P["SLV_REG_CNT_BASE"] + 28,
+                 P["SLV_REG_ACTIVE_BASE"], P["SLV_REG_ACTIVE_BASE"] + 0xF4,
+                 P["SLV_REG_PENDING_BASE"] + 8, P["SLV_REG_PENDING_BASE"] + 0xFC):
+        await master_write(addr, 0xFFFFFFFF)
+        await master_read(addr)
+
+    # holes and misaligned addresses
+    for addr in HOLE_ADDRESSES + MISALIGNED_ADDRESSES:
+        await master_write(addr, 0xFFFFFFFF)
+        await apb.read(addr, error_expected=True)
+        model.cycle((0, addr, 0, 0xF))
+
+    # nothing changed by the refused accesses
+    await Timer(1, "ns")
+    await RisingEdge(dut.clk)
+    await bench.read_all()
+
+
+@cocotb.test()
+async def host_port_enable(dut):
+    """PREADY follows port_en, and no access completes while it is low."""
+    random.seed(SEED_HOST)
+    bench = HostBench(dut)
+    await bench.start()
+    await bench.idle(2, port_en=0)
+    access = (1, P["SLV_REG_IRQ_MASK"], 0x3F, 0xF)
+    await bench.step("setup", access, port_en=0)
+    for _ in range(5):
+        await bench.step("access", access, port_en=0)
+    await bench.read(P["SLV_REG_IRQ_MASK"])
+    await bench.step("setup", access, port_en=0)
+    await bench.step("access", access, port_en=0)
+    await bench.step("access", access, port_en=1)
+    await bench.read(P["SLV_REG_IRQ_MASK"])
+
+
+@cocotb.test()
+async def host_counter_and_irq_races(dut):
+    """Counter reads, clears and W1C in the cycle of an event, and irq masking."""
+    random.seed(SEED_HOST_EVENTS)
+    bench = HostBench(dut)
+    await bench.start()
+    all_events = (1 << P["SLV_EV_NUM"]) - 1
+
+    await bench.write(P["SLV_REG_IRQ_MASK"], 0x3F)
+    for event in range(P["SLV_EV_NUM"]):
+        counter = P["SLV_REG_CNT_BASE"] + 4 * (event + 1)
+        await bench.idle(1, events=1 << event)
+        await bench.idle(1, events=1 << event)
+        # read in the cycle of an increment returns the old value
+        result = await bench.read(counter, events=1 << event)
+        assert result[1] == 2
+        # clear in the cycle of an increment leaves one
+        await bench.write(P["SLV_REG_CNT_CLEAR"], 1 << (event + 1), events=1 << event)
+        result = await bench.read(counter)
+        assert result[1] == 1
+
+    # w1c in the cycle the same bit is set again leaves it set
+    await bench.write(P["SLV_REG_IRQ_STATUS"], 0x3F, events=1 << P["SLV_EV_LATE_CHAN"])
+    result = await bench.read(P["SLV_REG_IRQ_STATUS"])
+    assert result[1] == 1 << P["SLV_IRQ_LATE_CHAN"]
+    await bench.write(P["SLV_REG_IRQ_STATUS"], 0x3F)
+
+    # clear of all counters while all count
+    await bench.write(P["SLV_REG_CNT_CLEAR"], 0xFF, events=all_events)
+    for n in range(1, NUM_CNT):
+        result = await bench.read(P["SLV_REG_CNT_BASE"] + 4 * n)
+        assert result[1] == 1
+
+    # masking, one bit at a time
+    for bit in range(P["SLV_NUM_IRQ"]):
+        await bench.write(P["SLV_REG_IRQ_STATUS"], 0x3F)
+        await bench.write(P["SLV_REG_IRQ_MASK"], 1 << bit)
+        for event in range(P["SLV_EV_NUM"]):
+            await bench.idle(2, events=1 << event)
+        await bench.idle(2, capture=1)
+        await bench.idle(2, commit=1)
+    await bench.write(P["SLV_REG_IRQ_MASK"], 0)
+
+
+@cocotb.test()
+async def host_capture_commit_tables(dut):
+    """Capture and commit, shrinking counts, unarmed slots and the capture-cycle write rules."""
+    random.seed(SEED_HOST_TABLES)
+    bench = HostBench(dut)
+    await bench.start()
+    await bench.write(P["SLV_REG_IRQ_MASK"], 1 << P["SLV_IRQ_COMMIT"])
+
+    # five allocations, commit one cycle after capture
+    for entry in range(5):
+        await bench.write_entry(entry, good_entry(50 * entry, 40, rnti=0x200 + entry, layers=entry % 4 + 1))
+    await bench.write(P["SLV_REG_ALLOC_COUNT"], 5)
+    await bench.write(P["SLV_REG_ARM"], 1)
+    await bench.idle(1, capture=1)
+    await bench.idle(1, commit=1)
+    await bench.read_all()
+
+    # the count shrinks to 3: entries 3 and 4 must not come back
+    await bench.write(P["SLV_REG_ALLOC_COUNT"], 3)
+    await bench.write(P["SLV_REG_ARM"], 1)
+    await bench.idle(1, capture=1)
+    await bench.idle(3)
+    await bench.idle(1, commit=1)
+    await bench.read_all()
+
+    # no arm: an empty table
+    await bench.idle(1, capture=1)
+    await bench.idle(1, commit=1)
+    await bench.read_all()
+
+    # arm written in the capture cycle: the capture sees the old arm, the write lands after
+    await bench.write(P["SLV_REG_ARM"], 1, capture=1)
+    result = await bench.read(P["SLV_REG_ARM"])
+    assert result[1] == 1
+    await bench.read(P["SLV_REG_PENDING_BASE"] + 4)
+    await bench.idle(1, commit=1)
+    await bench.write(P["SLV_REG_ARM"], 0, capture=1)
+    await bench.idle(1, capture=1)
+    await bench.idle(1, commit=1)
+
+    # shadow write completing in the slot_strobe cycle is in the copy, one cycle later is not
+    await bench.write(P["SLV_REG_ARM"], 1)
+    await bench.write(P["SLV_REG_SHADOW_BASE"], 0x0000_0777)
+    await bench.write(P["SLV_REG_SHADOW_BASE"] + 16, 0x0064_0888)
+    await bench.step("setup", (1, P["SLV_REG_SHADOW_BASE"], 0x0000_0999, 0xF))
+    await bench.step("access", (1, P["SLV_REG_SHADOW_BASE"], 0x0000_0999, 0xF), capture=1)
+    await bench.idle(1, commit=1)
+    result = await bench.read(P["SLV_REG_ACTIVE_BASE"])
+    assert result[1] == 0x0000_0777
+    await bench.read_all()
+
+    # a second capture before the commit replaces the pending table
+    await bench.write(P["SLV_REG_ARM"], 1)
+    await bench.idle(1, capture=1)
+    await bench.write(P["SLV_REG_ALLOC_COUNT"], 2)
+    await bench.write(P["SLV_REG_ARM"], 1)
+    await bench.idle(1, capture=1)
+    await bench.idle(1, commit=1)
+    await bench.read_all()
+
+
+@cocotb.test()
+async def host_validation_rules(dut):
+    """Each validation rule alone, counted at commit with the invalid-descriptor interrupt."""
+    random.seed(SEED_HOST_TABLES)
+    bench = HostBench(dut)
+    await bench.start()
+    await bench.write(P["SLV_REG_IRQ_MASK"], 1 << P["SLV_IRQ_INVALID_DESC"])
+    cases = [
+        dict(layers=0), dict(layers=5), dict(layers=7), dict(layers=1), dict(layers=4),
+        dict(prb_count=0), dict(start_prb=272, prb_count=1), dict(start_prb=272, prb_count=2),
+        dict(start_prb=0, prb_count=273), dict(start_prb=511, prb_count=511),
+        dict(sym_count=0), dict(start_sym=13, sym_count=1), dict(start_sym=13, sym_count=2),
+        dict(start_sym=0, sym_count=14), dict(start_sym=15, sym_count=15),
+    ]
+    for fields in cases:
+        entry = good_entry(100, 10)
+        entry.update(fields)
+        await bench.write_entry(0, entry)
+        await bench.write_entry(1, good_entry(300 if entry["start_prb"] > 272 else 272, 1))
+        await bench.write(P["SLV_REG_ALLOC_COUNT"], 1)
+        await bench.write(P["SLV_REG_ARM"], 1)
+        await bench.idle(1, capture=1)
+        await bench.idle(1, commit=1)
+        await bench.read(P["SLV_REG_STATUS"])
+        await bench.read(P["SLV_REG_ACTIVE_BASE"] + 8)
+        await bench.read(P["SLV_REG_CNT_BASE"] + 4 * P["SLV_CNT_INVALID_DESC"])
+        await bench.write(P["SLV_REG_IRQ_STATUS"], 0x3F)
+
+    # ordering against the entry before it as written, valid or not
+    layouts = [
+        [(0, 10), (10, 10), (20, 10)],
+        [(0, 10), (9, 10), (30, 10)],
+        [(0, 10), (5, 0), (10, 10)],
+        [(0, 10), (5, 0), (4, 10)],
+        [(100, 10), (50, 10), (60, 10)],
+        [(0, 272), (272, 1), (272, 1)],
+        [(0, 300), (100, 10), (110, 10)],
+    ]
+    for layout in layouts:
+        for entry, (start, count) in enumerate(layout):
+            await bench.write_entry(entry, good_entry(start, count))
+        await bench.write(P["SLV_REG_ALLOC_COUNT"], len(layout))
+        await bench.write(P["SLV_REG_ARM"], 1)
+        await bench.idle(1, capture=1)
+        await bench.idle(2)
+        await bench.idle(1, commit=1)
+        for entry in range(len(layout)):
+            await bench.read(P["SLV_REG_ACTIVE_BASE"] + 16 * entry)
+        await bench.read(P["SLV_REG_STATUS"])
+        await bench.read(P["SLV_REG_CNT_BASE"] + 4 * P["SLV_CNT_INVALID_DESC"])
+
+    # sixteen random entries, several invalid at one commit, counted at once
+    rng = random.Random(SEED_HOST_TABLES)
+    for _ in range(4):
+        for entry in range(NUM_ALLOC):
+            await bench.write_entry(entry, random_entry(rng))
+        await bench.write(P["SLV_REG_ALLOC_COUNT"], 16)
+        await bench.write(P["SLV_REG_ARM"], 1)
+        await bench.idle(1, capture=1)
+        await bench.idle(1, commit=1)
+        await bench.read_all()
+
+
+@cocotb.test()
+async def host_random_soak(dut):
+    """Random accesses, events, captures and commits, every output checked every cycle."""
+    rng = random.Random(SEED_HOST_SOAK)
+    random.seed(SEED_HOST_SOAK)
+    bench = HostBench(dut)
+    await bench.start()
+    model = bench.model
+    addresses = ([P[name] for name in ("SLV_REG_ID", "SLV_REG_SLOT_NEXT", "SLV_REG_ALLOC_COUNT", "SLV_REG_ARM",
+                                        "SLV_REG_STATUS", "SLV_REG_IRQ_STATUS", "SLV_REG_IRQ_MASK",
+                                        "SLV_REG_CNT_CLEAR")]
+                 + [P["SLV_REG_CNT_BASE"] + 4 * n for n in range(NUM_CNT)])
+    pending_capture = False
+    while bench.cycles < SOAK_CYCLES:
+        tm = model.tm
+        tm["slot_next"] = rng.randrange(256)
+        tm["pend_slot"] = rng.randrange(256)
+        tm["act_slot"] = rng.randrange(256)
+        tm["pend_valid"], tm["act_valid"], tm["deferred"] = (rng.randrange(2) for _ in range(3))
+        choice = rng.random()
+        if choice < 0.25:
+            addr = rng.choice(addresses)
+        elif choice < 0.55:
+            addr = P["SLV_REG_SHADOW_BASE"] + rng.randrange(0, 256, 4)
+        elif choice < 0.7:
+            addr = rng.choice((P["SLV_REG_ACTIVE_BASE"], P["SLV_REG_PENDING_BASE"])) + rng.randrange(0, 256, 4)
+        else:
+            addr = rng.randrange(0, 1 << 12)
+        write = rng.randrange(2)
+        if addr == P["SLV_REG_ALLOC_COUNT"]:
+            data = rng.randrange(20)
+        elif addr == P["SLV_REG_ARM"]:
+            data = rng.randrange(4) & 1 or int(rng.random() < 0.7)
+        else:
+            data = rng.getrandbits(32)
+        strb = 0xF if rng.random() < 0.6 else rng.randrange(16)
+
+        def pulses():
+            nonlocal pending_capture
+            capture = int(rng.random() < 0.04)
+            commit = 0
+            if capture:
+                pending_capture = True
+            elif pending_capture and rng.random() < 0.3:
+                commit, pending_capture = 1, False
+            events = rng.getrandbits(P["SLV_EV_NUM"]) if rng.random() < 0.2 else 0
+            return dict(capture=capture, commit=commit, events=events)
+
+        setup = pulses()
+        await bench.step("setup", (write, addr, data, strb), **setup)
+        await bench.step("access", (write, addr, data, strb), **pulses())
+        for _ in range(rng.randrange(3)):
+            await bench.step(**pulses())
+    dut._log.info("soak ran %d cycles", bench.cycles)
+
+
+def test_header_matches_include():
+    """Every address, field position and value in the C header equals the include file."""
+    text = HEADER.read_text()
+    defines = {}
+    for name, value in re.findall(r"#define\s+(SLV_\w+)\s+\(?\s*(0x[0-9A-Fa-f]+|\d+)[uUlL]*\s*\)?", text):
+        defines[name] = int(value, 0)
+    regs = read_include("slv_params.vh", "slv_regs.vh")
+    names = re.findall(r"localparam\s+(?:\[[^\]]*\]\s*)?(\w+)\s*=",
+                       (slv_runner.RTL / "include" / "slv_regs.vh").read_text())
+    assert names
+    for name in names:
+        assert name in defines, f"{name} missing from the header"
+        assert defines[name] == regs[name], f"{name}: header {defines[name]:#x}, include {regs[name]:#x}"
+    # every field mask sits at its shift with the width of the field
+    widths = {"RNTI": 16, "START_PRB": 9, "PRB_COUNT": 9, "START_SYM": 4, "SYM_COUNT": 4, "DMRS_MASK": 14,
+              "DMRS_MODE": 1, "LAYERS": 3, "MOD": 2, "SCALE": 8, "DEADLINE": 16, "ACT_SLOT": 8, "PEND_SLOT": 8,
+              "ACT_COUNT": 5}
+    checked = 0
+    for name, value in defines.items():
+        if not name.endswith("_MASK") or name == "SLV_REG_IRQ_MASK":
+            continue
+        shift_name = name[:-5] + "_LSB"
+        field = re.sub(r"^SLV_(D\d|ST)_", "", name[:-5])
+        if shift_name in regs and field in widths:
+            assert value == ((1 << widths[field]) - 1) << regs[shift_name], name
+            checked += 1
+    assert checked == len(widths)
+
+
+def test_host():
+    rtl = slv_runner.RTL
+    slv_runner.run("host", "slv_host", "test_host", Path(__file__).parent,
+                   [rtl / "front" / "slv_host.v", rtl / "front" / "slv_host_tables.v"], SEED_HOST,
+                   extra_sources=[rtl / "checkers" / "slv_host_chk.sv"])
