@@ -1,0 +1,174 @@
+from pathlib import Path
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from common import slv_runner
+from model import spec_constants as spec
+
+SEED_LANE_UNIT = 5200
+SEED_LANE_RANDOM = 5201
+SEED_LANE_CORNER = 5202
+
+RTL_DIR = slv_runner.RTL
+LANE_SOURCES_NEEDED = ("slv_qr.v", "slv_kbest.v", "slv_ped_sort.v", "slv_soft.v", "slv_lane.v")
+LANE_CHECKERS = ("slv_qr_chk.sv", "slv_kbest_chk.sv", "slv_ped_sort_chk.sv", "slv_soft_chk.sv", "slv_lane_chk.sv")
+MOD_ORDER = (4, 16, 64, 256)
+SAMPLE_SCALE = 1 << spec.SLV_SAMPLE_FRAC
+LLR_W = spec.SLV_LLR_INT_W
+
+
+def to_code(x):
+    return int(np.clip(np.round(x * SAMPLE_SCALE), -(1 << 15), (1 << 15) - 1))
+
+
+def random_tile(rng, layers, mod, snr_db, channel=None):
+    """Complex integer codes of H (antenna x layer) and of four received vectors (vector x antenna)."""
+    h = channel if channel is not None else (rng.normal(size=(4, 4)) + 1j * rng.normal(size=(4, 4))) * 0.5
+    h[:, layers:] = 0
+    side = int(np.sqrt(MOD_ORDER[mod]))
+    norm = np.sqrt(2 * (MOD_ORDER[mod] - 1) / 3)
+    a = (2 * rng.integers(0, side, size=(4, 4)) - side + 1) + 1j * (2 * rng.integers(0, side, size=(4, 4)) - side + 1)
+    x = a / norm
+    x[:, layers:] = 0
+    sigma = np.sqrt(10 ** (-snr_db / 10) / 2)
+    y = x @ h.T + sigma * (rng.normal(size=(4, 4)) + 1j * rng.normal(size=(4, 4)))
+    h_codes = np.vectorize(lambda c: complex(to_code(c.real), to_code(c.imag)))(h)
+    y_codes = np.vectorize(lambda c: complex(to_code(c.real), to_code(c.imag)))(y)
+    return h_codes, y_codes
+
+
+def pack_complex(values):
+    word = 0
+    for k, c in enumerate(values):
+        word |= ((int(c.real) & 0xFFFF) | ((int(c.imag) & 0xFFFF) << 16)) << (32 * k)
+    return word
+
+
+def pack_desc(rng, layers, mod, scale, nrec, erase):
+    desc = int(rng.integers(0, 1 << 62)) | (int(rng.integers(0, 1 << 62)) << 62) | (int(rng.integers(0, 1 << 40)) << 124)
+    desc &= (1 << spec.SLV_TD_W) - 1
+    for lsb, width, value in ((spec.SLV_TD_LAYERS_LSB, spec.SLV_LAYERS_W, layers),
+                              (spec.SLV_TD_MOD_LSB, spec.SLV_MOD_W, mod),
+                              (spec.SLV_TD_SCALE_LSB, spec.SLV_SCALE_W, scale),
+                              (spec.SLV_TD_NREC_LSB, spec.SLV_NREC_W, nrec),
+                              (spec.SLV_TD_ERASE_LSB, 1, erase)):
+        desc &= ~(((1 << width) - 1) << lsb)
+        desc |= value << lsb
+    return desc
+
+
+def unpack_llr(word):
+    out = []
+    for i in range(32):
+        x = (word >> (i * LLR_W)) & ((1 << LLR_W) - 1)
+        out.append(x - (1 << LLR_W) if x >> (LLR_W - 1) else x)
+    return out
+
+
+def nrec_for(rng, snr_db):
+    from model import soft_model
+    value = 10 ** (snr_db / 10) * float(rng.uniform(0.7, 1.4))
+    exp = int(np.floor(np.log2(value)))
+    return soft_model.nrec_code(int(value / 2.0**exp * 32768), exp)
+
+
+async def run_tiles(dut, tiles, starts, rng):
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    dut.rst_n.value = 0
+    dut.lane_start.value = 0
+    dut.lane_h.value = 0
+    dut.lane_y.value = 0
+    dut.lane_desc.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+    by_cycle = dict(zip(starts, tiles))
+    last = max(starts) + spec.SLV_LANE_LLR_LAT + 3 * spec.SLV_VEC_PERIOD + 5
+    seen = []
+    for cycle in range(last):
+        await RisingEdge(dut.clk)
+        tile = by_cycle.get(cycle)
+        if tile is None:
+            dut.lane_start.value = 0
+            dut.lane_h.value = int(rng.integers(0, 1 << 62))
+            dut.lane_y.value = int(rng.integers(0, 1 << 62))
+            dut.lane_desc.value = int(rng.integers(0, 1 << 62))
+        else:
+            dut.lane_start.value = 1
+            dut.lane_h.value = pack_complex(tile["h"].reshape(-1))
+            dut.lane_y.value = pack_complex(tile["y"].reshape(-1))
+            dut.lane_desc.value = pack_desc(rng, tile["layers"], tile["mod"], tile["scale"], tile["nrec"], tile["erase"])
+        await ReadOnly()
+        if int(dut.lane_llr_valid.value):
+            seen.append((cycle, unpack_llr(dut.lane_llr.value.to_unsigned())))
+    return seen
+
+
+def check(dut, tiles, starts, seen):
+    from model import lane_model
+
+    want_cycles = [s + spec.SLV_LANE_LLR_LAT + v * spec.SLV_VEC_PERIOD for s in starts for v in range(4)]
+    assert [c for c, _ in seen] == want_cycles, "llr cycles differ from lane_start + SLV_LANE_LLR_LAT + 10v"
+    for n, tile in enumerate(tiles):
+        want = lane_model.lane_tile(tile["h"], tile["y"], tile["layers"], tile["mod"], tile["scale"], tile["nrec"],
+                                    tile["erase"])
+        for v in range(4):
+            got = seen[4 * n + v][1]
+            assert got == want[v], f"tile {n} vector {v} layers {tile['layers']} mod {tile['mod']}: {got} != {want[v]}"
+    dut._log.info("%d tiles bit-exact, llr latency %d cycles", len(tiles), spec.SLV_LANE_LLR_LAT)
+
+
+@cocotb.test()
+async def lane_random_tiles(dut):
+    """Every layer count and modulation, tiles every 40 cycles and then with gaps."""
+    rng = np.random.default_rng(SEED_LANE_RANDOM)
+    tiles = []
+    for n in range(48):
+        layers = 1 + n % 4
+        mod = (n // 4) % 4
+        snr = float(rng.uniform(5, 30))
+        h, y = random_tile(rng, layers, mod, snr)
+        tiles.append({"h": h, "y": y, "layers": layers, "mod": mod, "scale": int(rng.integers(8, 64)),
+                      "nrec": nrec_for(rng, snr), "erase": int(n % 11 == 5)})
+    starts = []
+    cycle = 5
+    for n in range(len(tiles)):
+        starts.append(cycle)
+        cycle += spec.SLV_LANE_PERIOD + (0 if n < 24 else int(rng.integers(0, 30)))
+    seen = await run_tiles(dut, tiles, starts, rng)
+    check(dut, tiles, starts, seen)
+
+
+@cocotb.test()
+async def lane_corner_channels(dut):
+    """Zero and repeated columns and fully reversed column norms, back to back."""
+    rng = np.random.default_rng(SEED_LANE_CORNER)
+    tiles = []
+    base = (rng.normal(size=(4, 4)) + 1j * rng.normal(size=(4, 4))) * 0.5
+    zero = base.copy()
+    zero[:, 1] = 0
+    repeated = base.copy()
+    repeated[:, 2] = repeated[:, 0]
+    reversed_norms = base / np.linalg.norm(base, axis=0) * np.array([1.6, 0.8, 0.4, 0.2])
+    for channel in (zero, repeated, reversed_norms, base):
+        for mod in range(4):
+            h, y = random_tile(rng, 4, mod, 20.0, channel.copy())
+            tiles.append({"h": h, "y": y, "layers": 4, "mod": mod, "scale": 16, "nrec": nrec_for(rng, 20.0),
+                          "erase": 0})
+    starts = [5 + spec.SLV_LANE_PERIOD * n for n in range(len(tiles))]
+    seen = await run_tiles(dut, tiles, starts, rng)
+    check(dut, tiles, starts, seen)
+
+
+def test_lane():
+    lane_dir = RTL_DIR / "lane"
+    missing = [name for name in LANE_SOURCES_NEEDED if not (lane_dir / name).exists()]
+    assert not missing, "lane RTL not in the repository yet: " + ", ".join(missing)
+    sources = sorted(lane_dir.glob("slv_*.v"))
+    checkers = [RTL_DIR / "checkers" / name for name in LANE_CHECKERS if (RTL_DIR / "checkers" / name).exists()]
+    slv_runner.run("lane", "slv_lane", "test_lane", Path(__file__).parent, sources, SEED_LANE_UNIT,
+                   extra_sources=checkers)

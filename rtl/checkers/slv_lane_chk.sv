@@ -1,0 +1,109 @@
+module slv_lane_chk #(
+    parameter int CTX_DEPTH = 8
+) (
+    clk,
+    rst_n,
+    lane_start,
+    qr_out_valid,
+    kb_in_valid,
+    kb_cand_start,
+    lane_llr_valid
+);
+
+  `include "slv_params.vh"
+  `include "slv_latency.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire lane_start;
+  input wire qr_out_valid;
+  input wire kb_in_valid;
+  input wire kb_cand_start;
+  input wire lane_llr_valid;
+
+  localparam int LastVec = (SLV_TILE_VEC - 1) * SLV_VEC_PERIOD;
+  localparam int HistLen = SLV_LANE_LLR_LAT + LastVec;
+  localparam int WinLat = SLV_QR_LAT + SLV_KB_LAT;
+
+  // start history, and tiles held between start and fourth window
+  logic [HistLen-1:0] chk_start_d;
+  int unsigned chk_since_start;
+  int unsigned chk_since_kb;
+  int chk_held;
+  logic [1:0] chk_win_vec;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_start_d     <= '0;
+      chk_since_start <= SLV_LANE_PERIOD;
+      chk_since_kb    <= SLV_VEC_PERIOD;
+      chk_held        <= 0;
+      chk_win_vec     <= '0;
+    end else begin
+      chk_start_d <= {chk_start_d[HistLen-2:0], lane_start};
+      if (lane_start) chk_since_start <= 1;
+      else if (chk_since_start < SLV_LANE_PERIOD) chk_since_start <= chk_since_start + 1;
+      if (kb_in_valid) chk_since_kb <= 1;
+      else if (chk_since_kb < SLV_VEC_PERIOD) chk_since_kb <= chk_since_kb + 1;
+      if (kb_cand_start) chk_win_vec <= chk_win_vec + 1'b1;
+      chk_held <= chk_held + int'(lane_start) - int'(kb_cand_start && chk_win_vec == 2'd3);
+    end
+  end
+
+  function automatic logic started(int unsigned lat);
+    return chk_start_d[lat-1];
+  endfunction
+
+  // input cadence
+  a_start_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_start |-> chk_since_start >= SLV_LANE_PERIOD);
+
+  a_search_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) kb_in_valid |-> chk_since_kb >= SLV_VEC_PERIOD);
+
+  // descriptor queue
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_held <= CTX_DEPTH);
+
+  a_queue_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) kb_cand_start |-> chk_held > 0);
+
+  // fixed schedule from lane start
+  a_qr_time :
+  assert property (@(posedge clk) disable iff (!rst_n) qr_out_valid == started(SLV_QR_LAT));
+
+  a_window_time :
+  assert property (@(posedge clk) disable iff (!rst_n) kb_cand_start == (started(
+      WinLat
+  ) || started(
+      WinLat + SLV_VEC_PERIOD
+  ) || started(
+      WinLat + 2 * SLV_VEC_PERIOD
+  ) || started(
+      WinLat + 3 * SLV_VEC_PERIOD
+  )));
+
+  a_llr_time :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_llr_valid == (started(
+      SLV_LANE_LLR_LAT
+  ) || started(
+      SLV_LANE_LLR_LAT + SLV_VEC_PERIOD
+  ) || started(
+      SLV_LANE_LLR_LAT + 2 * SLV_VEC_PERIOD
+  ) || started(
+      SLV_LANE_LLR_LAT + 3 * SLV_VEC_PERIOD
+  )));
+
+endmodule
+
+bind slv_lane slv_lane_chk #(
+    .CTX_DEPTH(CTX_DEPTH)
+) u_slv_lane_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .lane_start    (lane_start),
+    .qr_out_valid  (qr_out_valid),
+    .kb_in_valid   (kb_in_valid),
+    .kb_cand_start (kb_cand_start),
+    .lane_llr_valid(lane_llr_valid)
+);

@@ -1,0 +1,209 @@
+module slv_lane (
+    clk,
+    rst_n,
+    lane_start,
+    lane_h,
+    lane_y,
+    lane_desc,
+    lane_llr_valid,
+    lane_llr
+);
+
+  `include "slv_params.vh"
+  `include "slv_tile_desc.vh"
+  `include "slv_latency.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire lane_start;
+  input wire [SLV_H_W-1:0] lane_h;
+  input wire [SLV_TILE_Y_W-1:0] lane_y;
+  // only the fields of the soft-output unit are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [SLV_TD_W-1:0] lane_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire lane_llr_valid;
+  output wire [SLV_LLR_VEC_W-1:0] lane_llr;
+
+  // A tile's entry lives from its start to its fourth candidate window, at
+  // most 44 + 30 + 96 cycles, so no more than five tiles are ever held.
+  localparam CTX_DEPTH = 8;
+  localparam CTX_AW = 3;
+  localparam CTX_W = SLV_LAYERS_W + SLV_MOD_W + SLV_SCALE_W + SLV_NREC_W + 1;
+  localparam CTX_LAYERS_LSB = 0;
+  localparam CTX_MOD_LSB = CTX_LAYERS_LSB + SLV_LAYERS_W;
+  localparam CTX_SCALE_LSB = CTX_MOD_LSB + SLV_MOD_W;
+  localparam CTX_NREC_LSB = CTX_SCALE_LSB + SLV_SCALE_W;
+  localparam CTX_ERASE_LSB = CTX_NREC_LSB + SLV_NREC_W;
+  localparam VEC_W = 2;
+  localparam FEED_W = 4;
+  localparam [FEED_W-1:0] FEED_DUE = SLV_VEC_PERIOD;
+  localparam [VEC_W-1:0] VEC_LAST = {VEC_W{1'b1}};
+
+  // tile fields kept for the search and the soft-output unit
+  wire [       CTX_W-1:0] lane_ctx_in;
+  reg  [       CTX_W-1:0] lane_ctx_q      [0:CTX_DEPTH-1];
+  reg  [  SLV_PERM_W-1:0] lane_perm_q     [0:CTX_DEPTH-1];
+  reg  [      CTX_AW-1:0] lane_wr_ptr_q;
+  reg  [      CTX_AW-1:0] lane_qr_ptr_q;
+  reg  [      CTX_AW-1:0] lane_soft_ptr_q;
+  reg  [       VEC_W-1:0] lane_win_vec_q;
+  wire [SLV_LAYERS_W-1:0] lane_qr_layers;
+  wire [   SLV_MOD_W-1:0] lane_qr_mod;
+  wire [       CTX_W-1:0] lane_ctx_soft;
+
+  assign lane_ctx_in = {
+    lane_desc[SLV_TD_ERASE_LSB],
+    lane_desc[SLV_TD_NREC_LSB+:SLV_NREC_W],
+    lane_desc[SLV_TD_SCALE_LSB+:SLV_SCALE_W],
+    lane_desc[SLV_TD_MOD_LSB+:SLV_MOD_W],
+    lane_desc[SLV_TD_LAYERS_LSB+:SLV_LAYERS_W]
+  };
+
+  assign lane_qr_layers = lane_ctx_q[lane_qr_ptr_q][CTX_LAYERS_LSB+:SLV_LAYERS_W];
+  assign lane_qr_mod = lane_ctx_q[lane_qr_ptr_q][CTX_MOD_LSB+:SLV_MOD_W];
+  assign lane_ctx_soft = lane_ctx_q[lane_soft_ptr_q];
+
+  // sorted qr
+  wire                    qr_out_valid;
+  wire [SLV_R_FLAT_W-1:0] qr_out_r;
+  wire [SLV_Z_TILE_W-1:0] qr_out_z;
+  wire [  SLV_PERM_W-1:0] qr_out_perm;
+
+  slv_qr u_qr (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .qr_in_valid (lane_start),
+      .qr_in_h     (lane_h),
+      .qr_in_y     (lane_y),
+      .qr_in_layers(lane_desc[SLV_TD_LAYERS_LSB+:SLV_LAYERS_W]),
+      .qr_in_mod   (lane_desc[SLV_TD_MOD_LSB+:SLV_MOD_W]),
+      .qr_out_valid(qr_out_valid),
+      .qr_out_r    (qr_out_r),
+      .qr_out_z    (qr_out_z),
+      .qr_out_perm (qr_out_perm)
+  );
+
+  // context queue
+  wire                                     kb_cand_start;
+  wire [           SLV_CAND_PER_CYCLE-1:0] kb_cand_valid;
+  wire [SLV_CAND_PER_CYCLE*SLV_PATH_W-1:0] kb_cand_path;
+  wire [ SLV_CAND_PER_CYCLE*SLV_PED_W-1:0] kb_cand_ped;
+
+  always @(posedge clk) begin
+    if (lane_start) begin
+      lane_ctx_q[lane_wr_ptr_q] <= lane_ctx_in;
+    end
+    if (qr_out_valid) begin
+      lane_perm_q[lane_qr_ptr_q] <= qr_out_perm;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_wr_ptr_q   <= {CTX_AW{1'b0}};
+      lane_qr_ptr_q   <= {CTX_AW{1'b0}};
+      lane_soft_ptr_q <= {CTX_AW{1'b0}};
+      lane_win_vec_q  <= {VEC_W{1'b0}};
+    end else begin
+      if (lane_start) begin
+        lane_wr_ptr_q <= lane_wr_ptr_q + 1'b1;
+      end
+      if (qr_out_valid) begin
+        lane_qr_ptr_q <= lane_qr_ptr_q + 1'b1;
+      end
+      if (kb_cand_start) begin
+        lane_win_vec_q <= lane_win_vec_q + 1'b1;
+        if (lane_win_vec_q == VEC_LAST) begin
+          lane_soft_ptr_q <= lane_soft_ptr_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // vector feed, vector 0 straight from the qr and the rest every ten cycles
+  reg  [SLV_Z_TILE_W-SLV_Z_VEC_W-1:0] lane_z_q;
+  reg  [            SLV_LAYERS_W-1:0] lane_kb_layers_q;
+  reg  [               SLV_MOD_W-1:0] lane_kb_mod_q;
+  reg                                 lane_feed_q;
+  reg  [                  FEED_W-1:0] lane_feed_cnt_q;
+  reg  [                   VEC_W-1:0] lane_feed_vec_q;
+  wire                                lane_feed_due;
+  wire [                   VEC_W-1:0] lane_feed_idx;
+  wire                                kb_in_valid;
+  wire [             SLV_Z_VEC_W-1:0] kb_in_z;
+  wire [            SLV_LAYERS_W-1:0] kb_in_layers;
+  wire [               SLV_MOD_W-1:0] kb_in_mod;
+
+  always @(posedge clk) begin
+    if (qr_out_valid) begin
+      lane_z_q         <= qr_out_z[SLV_Z_TILE_W-1:SLV_Z_VEC_W];
+      lane_kb_layers_q <= lane_qr_layers;
+      lane_kb_mod_q    <= lane_qr_mod;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_feed_q     <= 1'b0;
+      lane_feed_cnt_q <= {FEED_W{1'b0}};
+      lane_feed_vec_q <= {VEC_W{1'b0}};
+    end else if (qr_out_valid) begin
+      lane_feed_q     <= 1'b1;
+      lane_feed_cnt_q <= {{(FEED_W - 1) {1'b0}}, 1'b1};
+      lane_feed_vec_q <= {{(VEC_W - 1) {1'b0}}, 1'b1};
+    end else if (lane_feed_q) begin
+      if (lane_feed_due) begin
+        lane_feed_cnt_q <= {{(FEED_W - 1) {1'b0}}, 1'b1};
+        lane_feed_vec_q <= lane_feed_vec_q + 1'b1;
+        if (lane_feed_vec_q == VEC_LAST) begin
+          lane_feed_q <= 1'b0;
+        end
+      end else begin
+        lane_feed_cnt_q <= lane_feed_cnt_q + 1'b1;
+      end
+    end
+  end
+
+  assign lane_feed_due = lane_feed_q & (lane_feed_cnt_q == FEED_DUE);
+  assign lane_feed_idx = lane_feed_vec_q - 1'b1;
+  assign kb_in_valid = qr_out_valid | lane_feed_due;
+  assign kb_in_z = qr_out_valid ? qr_out_z[0+:SLV_Z_VEC_W] : lane_z_q[lane_feed_idx*SLV_Z_VEC_W+:SLV_Z_VEC_W];
+  assign kb_in_layers = qr_out_valid ? lane_qr_layers : lane_kb_layers_q;
+  assign kb_in_mod = qr_out_valid ? lane_qr_mod : lane_kb_mod_q;
+
+  // k-best search
+  slv_kbest u_kbest (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .kb_in_valid  (kb_in_valid),
+      .kb_in_first  (qr_out_valid),
+      .kb_in_r      (qr_out_r),
+      .kb_in_z      (kb_in_z),
+      .kb_in_layers (kb_in_layers),
+      .kb_in_mod    (kb_in_mod),
+      .kb_cand_start(kb_cand_start),
+      .kb_cand_valid(kb_cand_valid),
+      .kb_cand_path (kb_cand_path),
+      .kb_cand_ped  (kb_cand_ped)
+  );
+
+  // soft output
+  slv_soft u_soft (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .kb_cand_start (kb_cand_start),
+      .kb_cand_valid (kb_cand_valid),
+      .kb_cand_path  (kb_cand_path),
+      .kb_cand_ped   (kb_cand_ped),
+      .soft_in_layers(lane_ctx_soft[CTX_LAYERS_LSB+:SLV_LAYERS_W]),
+      .soft_in_mod   (lane_ctx_soft[CTX_MOD_LSB+:SLV_MOD_W]),
+      .soft_in_scale (lane_ctx_soft[CTX_SCALE_LSB+:SLV_SCALE_W]),
+      .soft_in_nrec  (lane_ctx_soft[CTX_NREC_LSB+:SLV_NREC_W]),
+      .soft_in_erase (lane_ctx_soft[CTX_ERASE_LSB]),
+      .soft_in_perm  (lane_perm_q[lane_soft_ptr_q]),
+      .soft_llr_valid(lane_llr_valid),
+      .soft_llr      (lane_llr)
+  );
+
+endmodule
