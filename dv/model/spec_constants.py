@@ -40,7 +40,11 @@ def read_includes(names=INCLUDE_FILES, include_dir=INCLUDE_DIR):
             match = _LOCALPARAM.match(line)
             if match:
                 expression = _verilog_literal(match.group(2)).replace("/", "//")
-                values[match.group(1)] = int(eval(expression, {"__builtins__": {}}, dict(values)))
+                # skip what is not plain integer arithmetic (replications, strings)
+                try:
+                    values[match.group(1)] = int(eval(expression, {"__builtins__": {}}, dict(values)))
+                except (SyntaxError, NameError, TypeError):
+                    continue
 
     for name in names:
         load(name)

@@ -1,5 +1,7 @@
 from dataclasses import dataclass, field
 
+import numpy as np
+
 from model import spec_constants as spec
 
 
@@ -157,13 +159,13 @@ class TopModel:
         self.tiles = []
         self.violations = []
         self.commits = []
-        self.counters = {name: 0 for name in ("INVALID_DESC", "SLOT_SKIPPED", "LATE_CHAN", "TLAST_MISSING",
-                                              "EARLY_END", "SYM_SEQ", "ERASED_TILE", "TILE_ISSUED")}
         self._reset_state(epoch=0)
 
     # state
     def _reset_state(self, epoch):
         self.epoch = epoch
+        self.counters = {name: 0 for name in ("INVALID_DESC", "SLOT_SKIPPED", "LATE_CHAN", "TLAST_MISSING",
+                                              "EARLY_END", "SYM_SEQ", "ERASED_TILE", "TILE_ISSUED")}
         self.shadow = [[0, 0, 0, 0] for _ in range(spec.SLV_NUM_ALLOC)]
         self.alloc_count = 0
         self.armed = False
@@ -480,7 +482,9 @@ class TopModel:
             return [0] * count
         if self.lane_tile is None or self.nrec_word is None or tile.nvar is None:
             return None
-        vectors = self.lane_tile(tile.h, tile.y, tile.entry.layers, tile.entry.mod, tile.entry.scale,
+        h = np.array([[complex(i, q) for i, q in row] for row in tile.h])
+        y = np.array([[complex(i, q) for i, q in vector] for vector in tile.y])
+        vectors = self.lane_tile(h, y, tile.entry.layers, tile.entry.mod, tile.entry.scale,
                                  self.nrec_word(tile.nvar), False)
         bits = spec.BITS_PER_SYMBOL[tile.entry.mod]
         values = []

@@ -33,6 +33,7 @@ class RadioTimer:
         self.strobes = []
         self._pending = None
         self._periodic = None
+        self._scheduled = {}
         self._task = None
 
     def start(self):
@@ -59,6 +60,17 @@ class RadioTimer:
             await RisingEdge(self.dut.clk)
         return self.strobes[-1].cycle
 
+    def schedule(self, cycle, slot=False):
+        """One strobe sampled exactly in `cycle`, which must lie at least one cycle ahead."""
+        self._scheduled[cycle] = slot
+
+    async def wait_strobe(self, count=1):
+        """Wait until `count` more strobes have been driven; returns the last one's cycle."""
+        target = len(self.strobes) + count
+        while len(self.strobes) < target:
+            await RisingEdge(self.dut.clk)
+        return self.strobes[-1].cycle
+
     def time_at(self, cycle):
         return (self.time_base + cycle) & ((1 << 64) - 1)
 
@@ -77,7 +89,9 @@ class RadioTimer:
             upcoming = self.clock.cycle() + 1
             self.dut.time_count.value = self.time_at(upcoming)
             slot = symbol = False
-            if self._pending is not None:
+            if upcoming in self._scheduled:
+                slot, symbol = self._scheduled.pop(upcoming), True
+            elif self._pending is not None:
                 slot, symbol = self._pending, True
                 self._pending = None
             elif self._periodic is not None and self._periodic[0] == upcoming:

@@ -8,7 +8,8 @@ class Pacing:
     """Decides per cycle whether a source offers its next beat or a sink is ready.
 
     mode "always", "random" (probability p from its own seeded generator), or
-    "pattern" (a function of the cycle number returning True or False).
+    "pattern" (a function of the cycle number returning True or False). Setting
+    hold stops it until cleared, and open_cycle keeps it closed before that cycle.
     """
 
     def __init__(self, mode="always", p=1.0, seed=0, pattern=None):
@@ -16,8 +17,12 @@ class Pacing:
         self.p = p
         self.rng = random.Random(seed)
         self.pattern = pattern
+        self.hold = False
+        self.open_cycle = None
 
     def __call__(self, cycle):
+        if self.hold or (self.open_cycle is not None and cycle < self.open_cycle):
+            return False
         if self.mode == "always":
             return True
         if self.mode == "random":

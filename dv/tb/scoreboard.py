@@ -1,0 +1,51 @@
+import cocotb
+
+from model.top_model import TopModel, check_stream_invariants, compare
+
+
+class Scoreboard:
+    """Runs the top model on the environment's logs and checks the LLR stream against it.
+
+    check() raises AssertionError listing every disagreement: predicted against
+    observed beats (TDATA where predicted, TKEEP, TLAST, TUSER and, with
+    check_timing, the cycle), the stream invariants, the sink's AXI4-Stream
+    faults, the model's rule violations (transfers accepted when the
+    specification says they wait) and, if given, the design's counters.
+    """
+
+    def __init__(self, env, llr_values=True):
+        self.env = env
+        self.llr_values = llr_values
+        self.model = None
+        self.comparison = None
+
+    def predict(self):
+        env = self.env
+        self.model = TopModel(llr_values=self.llr_values)
+        return self.model.run(env.apb.log, env.timer.strobes, env.re.accepted, env.ch.accepted, env.resets)
+
+    def check(self, check_timing=False, counters=None, extra_errors=()):
+        env = self.env
+        expected = self.predict()
+        self.comparison = compare(expected, env.sink.beats, env.resets, check_timing)
+        errors = list(extra_errors)
+        errors += self.comparison.errors
+        errors += check_stream_invariants(env.sink.beats, env.resets)
+        errors += [f"sink: {text}" for text in env.sink.errors[:10]]
+        errors += [f"rule: {text}" for text in self.model.violations[:10]]
+        if counters is not None:
+            for name, value in self.model.counters.items():
+                if counters.get(name) != value:
+                    errors.append(f"counter {name} reads {counters.get(name)}, model {value}")
+        mode = ("LLR values compared with the lane model" if not self.model.llr_agnostic
+                else "LLR-agnostic mode: no lane model, values compared only for erased tiles")
+        cocotb.log.info("%s", mode)
+        cocotb.log.info("scoreboard: %d tiles predicted, %s", len(self.model.tiles), self.comparison.summary())
+        cocotb.log.info("model counters %s, commits %s", self.model.counters,
+                        [(cycle, slot) for cycle, slot, _ in self.model.commits])
+        if counters is not None:
+            cocotb.log.info("design counters %s", counters)
+        for text in errors[:30]:
+            cocotb.log.error("%s", text)
+        assert not errors, f"{len(errors)} disagreements, first: {errors[0]}"
+        return self.comparison
