@@ -161,9 +161,7 @@ module slv_chan_store (
     cs_wr_data_s1 <= {s_ch_tdata, cs_hold_q};
   end
 
-  wire cs_vset_s1 = cs_wr_s1 && cs_wr_half_s1;
-
-  // bank swap and valid bits
+  // bank swap and valid bits, a rewrite of the first half drops the old valid bit
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cs_act_bank_q <= 1'b0;
@@ -188,8 +186,8 @@ module slv_chan_store (
       for (bank_idx = 0; bank_idx < NUM_BANK; bank_idx = bank_idx + 1) begin
         if (cs_clear[bank_idx]) begin
           cs_valid_q[bank_idx] <= {SLV_NUM_TILE{1'b0}};
-        end else if (cs_vset_s1 && cs_wr_bank_s1 == bank_idx[0]) begin
-          cs_valid_q[bank_idx][cs_wr_tile_s1] <= 1'b1;
+        end else if (cs_wr_s1 && cs_wr_bank_s1 == bank_idx[0]) begin
+          cs_valid_q[bank_idx][cs_wr_tile_s1] <= cs_wr_half_s1;
         end
       end
     end
