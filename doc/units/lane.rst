@@ -1,0 +1,168 @@
+Lane
+====
+
+A lane (``slv_lane``) detects one tile of four vectors every 40 cycles. It
+contains one sorted QR engine (``slv_qr``), one K-best search (``slv_kbest``)
+and one soft-output unit (``slv_soft``), a queue of the descriptor fields that
+the soft-output unit needs, and the feed that hands the tile's four Z vectors
+to the search 10 cycles apart. The top level instantiates three lanes. A lane
+never stalls, and every step runs a fixed number of cycles after
+``lane_start``.
+
+Interface
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Direction
+     - Description
+   * - ``clk``
+     - 1
+     - in
+     - clock
+   * - ``rst_n``
+     - 1
+     - in
+     - asynchronous reset, active low
+   * - ``lane_start``
+     - 1
+     - in
+     - tile start, at most once every 40 cycles
+   * - ``lane_h``
+     - 1024
+     - in
+     - channel matrix, valid with ``lane_start``
+   * - ``lane_y``
+     - 512
+     - in
+     - four received vectors, vector ``v`` antenna ``a`` at bit ``(v*4+a)*32``,
+       valid with ``lane_start``
+   * - ``lane_desc``
+     - ``SLV_TD_W``
+     - in
+     - tile descriptor, valid with ``lane_start``
+   * - ``lane_llr_valid``
+     - 1
+     - out
+     - one cycle per vector
+   * - ``lane_llr``
+     - 416
+     - out
+     - 32 internal LLRs of one vector, format of ``soft_llr``
+
+Only the layers, modulation, scale, noise reciprocal and erase fields of the
+descriptor are used in the lane. The valid mask is not: padded vectors are
+zero, pass through like any other, and their LLRs are dropped by the output
+unit.
+
+Schedule
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - ``t``
+     - ``lane_start``, descriptor fields written to the queue
+   * - ``t + SLV_QR_LAT``
+     - ``qr_out_valid``. Vector 0 enters the search with R (``kb_in_first``),
+       the permutation is written to the queue and Z vectors 1 to 3 are held.
+   * - ``t + SLV_QR_LAT + 10v``
+     - vector ``v`` enters the search
+   * - ``t + SLV_QR_LAT + SLV_KB_LAT + 10v``
+     - candidate window of vector ``v``, queue fields presented to
+       ``slv_soft``
+   * - ``t + SLV_LANE_LLR_LAT + 10v``
+     - ``lane_llr_valid`` for vector ``v``
+
+``SLV_LANE_LLR_LAT`` is ``SLV_QR_LAT + SLV_KB_LAT + SLV_SOFT_LAT`` and is
+defined in ``rtl/include/slv_latency.vh``.
+
+Vector 0 is taken from the QR outputs in the cycle of ``qr_out_valid``, so R
+and vector 0 reach the search without a register in between. The QR outputs
+are sampled only in that cycle. The search's layers and modulation come from
+the queue entry in the same cycle and from a copy held for vectors 1 to 3.
+
+Descriptor queue
+----------------
+
+The queue has 8 entries in flops, each holding layers, modulation, scale,
+noise reciprocal and erase (36 bits) and the column permutation (8 bits).
+Three pointers walk it in tile order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pointer
+     - Advances
+     - Use
+   * - write
+     - at ``lane_start``
+     - descriptor fields written
+   * - QR
+     - at ``qr_out_valid``
+     - permutation written, layers and modulation given to the search
+   * - soft
+     - at the fourth ``kb_cand_start`` of a tile
+     - fields and permutation presented to ``slv_soft`` at every window start
+
+An entry lives from ``lane_start`` to the tile's fourth window, which is at
+most 44 + 30 + 96 = 170 cycles with the budgeted unit latencies. With tiles
+at least 40 cycles apart no more than five entries are in use. Reset empties
+the queue and stops any vector feed, and a tile in flight during reset is
+lost.
+
+Checker
+-------
+
+``rtl/checkers/slv_lane_chk.sv`` is bound to every ``slv_lane`` instance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``a_start_spacing``
+     - ``lane_start`` at least 40 cycles apart
+   * - ``a_search_spacing``
+     - vectors enter the search at least 10 cycles apart
+   * - ``a_queue_bound``
+     - no more tiles held than the queue has entries
+   * - ``a_queue_not_empty``
+     - every candidate window has a queue entry
+   * - ``a_qr_time``
+     - ``qr_out_valid`` exactly ``SLV_QR_LAT`` after ``lane_start``
+   * - ``a_window_time``
+     - ``kb_cand_start`` exactly at ``t + SLV_QR_LAT + SLV_KB_LAT + 10v``
+   * - ``a_llr_time``
+     - ``lane_llr_valid`` exactly at ``t + SLV_LANE_LLR_LAT + 10v`` and at no
+       other time
+
+Verification
+------------
+
+The lane test is ``dv/tests/unit/lane/test_lane.py``, run with
+``cd dv && python3 -m pytest -q tests/unit/lane``. It compares every vector's
+LLRs bit-exactly with ``dv/model/lane_model.py``, which composes the QR,
+K-best and soft-output models, and checks that vector ``v`` of each tile
+appears exactly at ``lane_start + SLV_LANE_LLR_LAT + 10v``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``lane_random_tiles``
+     - 48 Rayleigh tiles over every layer count and modulation at 5 to 30 dB,
+       some erased, 24 tiles at the full rate of one per 40 cycles and then
+       random gaps
+   * - ``lane_corner_channels``
+     - a zero column, a repeated column, column norms in reverse order, and a
+       plain channel, for every modulation with four layers, back to back
+
+The test needs the QR and K-best RTL and models. It fails with the names of
+the missing files while any of them is absent.

@@ -1,0 +1,272 @@
+Soft-output unit
+================
+
+The soft-output unit (``slv_soft``) turns the candidate list that the K-best
+search delivers for one vector into 32 max-log LLRs. It keeps, for every bit
+of every active layer, the smallest full-length distance with the bit at 0 and
+at 1, scales the difference by the modulation's normalization, the noise
+reciprocal and the LLR scale, clips it to the 13-bit internal format and
+returns the LLRs in the original layer order. The method is the soft output of
+"A WiMAX/LTE Compliant FPGA Implementation of a High-Throughput Low-Complexity
+4x4 64-QAM Soft MIMO Receiver" (section III.A), including its relaxed LLR for
+bits without a counter-hypothesis.
+
+The unit accepts a new vector every 10 cycles and never stalls. Its latency is
+``SLV_SOFT_LAT`` = 15 cycles from ``kb_cand_start`` to ``soft_llr_valid``, the
+10 window cycles included. The figure is held in ``rtl/include/slv_soft.vh``.
+
+Interface
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Direction
+     - Description
+   * - ``clk``
+     - 1
+     - in
+     - clock
+   * - ``rst_n``
+     - 1
+     - in
+     - asynchronous reset, active low
+   * - ``kb_cand_start``
+     - 1
+     - in
+     - first cycle of a vector's 10-cycle candidate window
+   * - ``kb_cand_valid``
+     - 2
+     - in
+     - slot valid, read only inside a window
+   * - ``kb_cand_path``
+     - 80
+     - in
+     - slot ``s``, real column ``j`` at bit ``(s*8+j)*5``, signed odd PAM value
+   * - ``kb_cand_ped``
+     - 48
+     - in
+     - slot ``s`` at bit ``s*24``, full-length distance, unsigned, 8 fractional bits
+   * - ``soft_in_layers``
+     - 3
+     - in
+     - active layers, 1 to 4, sampled with ``kb_cand_start``
+   * - ``soft_in_mod``
+     - 2
+     - in
+     - modulation code, sampled with ``kb_cand_start``
+   * - ``soft_in_scale``
+     - 8
+     - in
+     - LLR scale, 4 fractional bits, sampled with ``kb_cand_start``
+   * - ``soft_in_nrec``
+     - 22
+     - in
+     - noise reciprocal, mantissa ``[15:0]`` in [1, 2) with 15 fractional bits
+       and signed exponent ``[21:16]``, sampled with ``kb_cand_start``
+   * - ``soft_in_erase``
+     - 1
+     - in
+     - erased tile, sampled with ``kb_cand_start``
+   * - ``soft_in_perm``
+     - 8
+     - in
+     - original layer of sorted position ``p`` at ``[2p+1:2p]``, sampled with
+       ``kb_cand_start``
+   * - ``soft_llr_valid``
+     - 1
+     - out
+     - one cycle, ``SLV_SOFT_LAT`` cycles after ``kb_cand_start``
+   * - ``soft_llr``
+     - 416
+     - out
+     - original layer ``l``, NR bit ``b`` at bit ``(l*8+b)*13``, signed with 7
+       fractional bits
+
+Candidate slot ``k`` of the list (0 to 19) arrives in window cycle ``k/2`` on
+slot ``k mod 2``. Slot 0 of window cycle 0 holds the best path and must be
+valid. Windows must start at least 10 cycles apart. ``soft_llr`` holds its
+value between valid cycles and is zero after reset.
+
+Bit mapping
+-----------
+
+Sorted position ``p`` owns real columns ``2p`` (in-phase) and ``2p+1``
+(quadrature). NR bit ``b`` of the layer is taken from column ``2p + (b mod 2)``
+and is bit ``k = b/2`` of that component's value ``a``, as in TS 38.211
+section 5.1. With ``m`` bits per component, bit 0 is the sign of ``a``. For
+``k`` from 1 to ``m-1``, starting from ``t = |a|``, the unit forms
+``t = t - 2^(m-k)``, sets the bit when ``t > 0`` and continues with ``|t|``.
+For 16-QAM this gives ``a = 1`` for ``b0 = 0, b2 = 0`` and ``a = 3`` for
+``b0 = 0, b2 = 1``.
+
+Arithmetic
+----------
+
+For every sorted position ``p`` below ``layers`` and every bit ``b`` below
+``2m``, ``d0`` and ``d1`` are the smallest distances among the valid
+candidates with the bit at 0 and at 1. The LLR is
+``(d1 - d0) x c^2 x nrec x scale``, formed in integers as follows. Every step
+below is followed exactly by ``dv/model/soft_model.py``.
+
+.. list-table:: Normalization table
+   :header-rows: 1
+
+   * - Modulation
+     - ``c^2``
+     - Mantissa ``C``
+     - Shift ``k``
+   * - QPSK
+     - 1/2
+     - 32768
+     - 0
+   * - 16-QAM
+     - 1/10
+     - 52429
+     - 3
+   * - 64-QAM
+     - 1/42
+     - 49932
+     - 5
+   * - 256-QAM
+     - 1/170
+     - 49345
+     - 7
+
+``c^2`` is ``C / 2^(16+k)``, with ``C`` rounded to the nearest integer, so the
+largest table error is 5.1e-6 relative.
+
+1. The per-vector gain product is ``P = C x M x S`` (40 bits), where ``M`` is
+   the noise reciprocal mantissa and ``S`` the scale code. When ``P`` is 0 the
+   gain ``G`` and its exponent ``g`` are 0. Otherwise, with ``n`` the position
+   of the leading one of ``P``, ``g = max(n - 15, 0)`` and
+   ``G = floor(P / 2^g)``, a 16-bit mantissa truncated toward zero.
+2. The shift is ``t = 35 + k - g - e``, where ``e`` is the noise reciprocal
+   exponent. The product ``X = |d1 - d0| x G`` then carries the LLR with
+   ``t + 1`` extra fractional bits, because
+   ``8 + 16 + 15 + 4 - 7 = 36`` fractional bits enter it.
+3. When ``t < 0`` the magnitude saturates whenever ``X`` is not 0. Otherwise
+   ``Y = floor(X / 2^t)``. The magnitude saturates when ``Y >= 2^14`` and is
+   ``floor(Y / 2) + (Y mod 2)`` otherwise, which rounds ``X / 2^(t+1)`` half
+   up. The result is limited to 4095.
+4. The LLR is negative when ``d1 < d0``. Because the sign is applied after
+   rounding the magnitude, rounding is symmetric (half away from zero) and the
+   range is exactly -4095 to 4095. The code -4096 never appears.
+
+A bit for which ``d0`` or ``d1`` has no candidate takes the clip value, +4095
+when the best path carries the bit at 0 and -4095 when it carries 1. Erased
+vectors, sorted positions at or above ``layers`` and bits at or above ``2m``
+give 0.
+
+Original layer ``l`` below ``layers`` takes the LLRs of the lowest sorted
+position ``p`` with ``perm[p] = l``. Layers at or above ``layers`` are zero.
+
+Pipeline
+--------
+
+Cycles are counted from the ``kb_cand_start`` cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - 0 to 9
+     - both slots compared with each other and with the 64 stored minima, and
+       the minima updated, two candidates per cycle. The vector fields and the
+       best path's bits are captured in cycle 0.
+   * - 1 to 4
+     - gain: ``C x M`` (16x16), ``x S`` (32x8), leading one, normalization and ``t``
+   * - 10
+     - ``d1 - d0`` and its magnitude (both differences formed in parallel),
+       relaxed flags, vector fields and gain captured for the tail
+   * - 11
+     - ``|d1 - d0|`` times the low and high bytes of ``G`` (two 24x8 products)
+   * - 12
+     - the two partial products added (40 bits)
+   * - 13
+     - shift by ``t`` and overflow test
+   * - 14
+     - rounding, clip, relaxed value, sign, zero masks and unsorting
+   * - 15
+     - ``soft_llr_valid`` and ``soft_llr``
+
+The minima are loaded, not compared, in cycle 0, so the last candidate of one
+window and the first of the next can follow in consecutive cycles. The tail
+reads the fields captured in cycle 10 until cycle 14. The next vector replaces
+them only in cycle 20, so one set of tail registers is enough.
+
+Each stage holds at most one 24-bit compare and select, one 24-bit subtract,
+one multiply no larger than 16x16 (the 32x8 gain product and the 24x8 partial
+products), one 40-bit add, or one 40-bit shift with a short add behind it.
+The unit has not yet been through synthesis, so these are estimates from the
+per-stage figures for the slow corner, not timing results.
+
+Checker
+-------
+
+``rtl/checkers/slv_soft_chk.sv`` is bound to every ``slv_soft`` instance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``a_start_spacing``
+     - windows start at least 10 cycles apart
+   * - ``a_best_valid``
+     - slot 0 is valid in the first window cycle
+   * - ``a_latency``
+     - ``soft_llr_valid`` is high exactly ``SLV_SOFT_LAT`` cycles after each
+       ``kb_cand_start`` and at no other time
+   * - ``a_inactive_zero``
+     - LLRs of layers at or above the vector's ``layers`` are zero
+   * - ``a_erased_zero``
+     - every LLR of an erased vector is zero
+   * - ``a_unused_zero``
+     - LLRs of bits at or above ``2m`` are zero
+   * - ``a_symmetric_clip``
+     - no LLR equals -4096
+
+Verification
+------------
+
+The unit test is ``dv/tests/unit/soft/test_soft.py``, run with
+``cd dv && python3 -m pytest -q tests/unit/soft``. Expected values come from
+``dv/model/soft_model.py``, and the last test also from an independent
+floating-point calculation. Outside windows the testbench drives random data
+on every candidate and field input. Every test checks that each output
+appears exactly ``SLV_SOFT_LAT`` cycles after its window started.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+     - Result
+   * - ``soft_random_all_modes``
+     - 282 vectors: every layer count, modulation and order of the active
+       layers, random distances, paths and invalid slots, windows back to back
+       and then with gaps, bit-exact against the model. At least a third of
+       the active LLRs must lie strictly inside the clip range.
+     - pass
+   * - ``soft_relaxed_clip``
+     - lone best paths, and lists in which only one column varies, for every
+       layer count and modulation. The lone-path LLRs are also checked against
+       the bits of the NR modulation mapper (py3gpp ``nrSymbolModulate``).
+     - pass
+   * - ``soft_erased``
+     - erased and ordinary vectors alternating, erased ones all zero
+     - pass
+   * - ``soft_saturation``
+     - largest noise reciprocal and scale, every bit with distinct distances at
+       the clip value
+     - pass
+   * - ``soft_float_max_log``
+     - one layer, QPSK and 16-QAM, full candidate list from random 2x2 R and
+       z, against floating-point max-log with the NR mapper's bits. The
+       tolerance is two distance steps times the gain, plus 2^-14 relative,
+       plus half an LLR step. The largest error seen was 0.90 of it.
+     - pass
