@@ -463,6 +463,57 @@ async def host_random_soak(dut):
     dut._log.info("soak ran %d cycles", bench.cycles)
 
 
+@cocotb.test()
+async def host_reset_mid_traffic(dut):
+    """Reset with tables, counters and interrupts in use, then an access on the first ready cycle."""
+    random.seed(SEED_HOST_TABLES)
+    bench = HostBench(dut)
+    await bench.start()
+    for entry in range(3):
+        await bench.write_entry(entry, good_entry(20 * entry, 10))
+    await bench.write(P["SLV_REG_ALLOC_COUNT"], 3)
+    await bench.write(P["SLV_REG_IRQ_MASK"], 0x3F)
+    await bench.write(P["SLV_REG_ARM"], 1)
+    await bench.idle(1, capture=1)
+    await bench.idle(1, commit=1, events=0x7F)
+    await bench.write(P["SLV_REG_ARM"], 1)
+    await bench.idle(1, capture=1)
+
+    # reset lands in the middle of a write to the shadow
+    dut.s_apb_psel.value = 1
+    dut.s_apb_penable.value = 0
+    dut.s_apb_pwrite.value = 1
+    dut.s_apb_paddr.value = P["SLV_REG_SHADOW_BASE"]
+    dut.s_apb_pwdata.value = 0xFFFF_FFFF
+    dut.s_apb_pstrb.value = 0xF
+    dut.ev_pulse.value = 0x7F
+    await Timer(CLOCK_NS // 2, "ns")
+    dut.rst_n.value = 0
+    dut.port_en.value = 0
+    await RisingEdge(dut.clk)
+    dut.s_apb_penable.value = 1
+    await RisingEdge(dut.clk)
+    await Timer(1, "ns")
+    assert int(dut.s_apb_pready.value) == 0
+    assert int(dut.irq.value) == 0
+    tm = bench.model.tm
+    bench.model = HostModel()
+    bench.model.tm = tm
+    bench.check_outputs()
+    dut.ev_pulse.value = 0
+    dut.s_apb_psel.value = 0
+    dut.s_apb_penable.value = 0
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+
+    # first access on the first ready cycle
+    access = (0, P["SLV_REG_SHADOW_BASE"], 0, 0xF)
+    await bench.step("setup", access, port_en=0)
+    await bench.step("access", access, port_en=1)
+    await bench.read_all()
+
+
 def test_header_matches_include():
     """Every address, field position and value in the C header equals the include file."""
     text = HEADER.read_text()

@@ -258,6 +258,47 @@ async def timing_random_soak(dut):
     assert bench.counts["tm_ev_slot_skipped"] > 0 and bench.counts["tm_commit"] > 0
 
 
+@cocotb.test()
+async def timing_reset_mid_slot(dut):
+    """Reset with a pending table and a half-seen slot, then strobes from the first cycle after it."""
+    random.seed(SEED_TIMING)
+    bench = TimingBench(dut)
+    await bench.start()
+    await bench.slot(symbol_gap=2)
+    await bench.idle(2)
+    await bench.step(slot_strobe=1, symbol_strobe=1, commit_ok=0)
+    await bench.idle(3, commit_ok=0)
+    await bench.step(symbol_strobe=1, commit_ok=0)
+    await bench.step(slot_load=1, slot_value=77, commit_ok=0)
+
+    await Timer(CLOCK_NS // 2, "ns")
+    dut.rst_n.value = 0
+    dut.slot_strobe.value = 1
+    dut.symbol_strobe.value = 1
+    # the host's load pulse is a flop, low while the host is in reset
+    dut.host_slot_load.value = 0
+    await RisingEdge(dut.clk)
+    await Timer(1, "ns")
+    for name in ("tm_capture", "tm_commit", "tm_pend_valid", "tm_act_valid", "tm_deferred", "tm_slot_next",
+                 "tm_strobe_seen", "tm_wr_retag", "tm_ev_slot_skipped"):
+        assert int(getattr(dut, name).value) == 0, name
+    stamps = bench.model.stamps
+    bench.model = TimingModel()
+    bench.model.stamps = stamps
+    dut.slot_strobe.value = 0
+    dut.symbol_strobe.value = 0
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+    # symbol strobes before the first slot strobe are ignored
+    await bench.step(symbol_strobe=1)
+    await bench.idle(2)
+    await bench.slot(symbol_gap=1, commit_ok=0)
+    await bench.idle(3, commit_ok=1)
+    for symbol in range(NUM_SYM):
+        await bench.step(ts_sym=symbol)
+
+
 def test_timing():
     rtl = slv_runner.RTL
     slv_runner.run("timing", "slv_timing", "test_timing", Path(__file__).parent,
