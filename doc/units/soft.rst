@@ -201,8 +201,28 @@ them only in cycle 20, so one set of tail registers is enough.
 Each stage holds at most one 24-bit compare and select, one 24-bit subtract,
 one multiply no larger than 16x16 (the 32x8 gain product and the 24x8 partial
 products), one 40-bit add, or one 40-bit shift with a short add behind it.
-The unit has not yet been through synthesis, so these are estimates from the
-per-stage figures for the slow corner, not timing results.
+
+.. list-table:: Synthesis of ``slv_soft`` alone, ASAP7 RVT slow corner, ``syn/constraints.sdc``
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 58,065
+   * - Registers
+     - 6,954
+   * - Cell area
+     - 7,293 um2
+   * - Setup slack at 2,713 ps, layout estimate
+     - +14 ps
+   * - Latest path
+     - ``soft_gain_s1`` to ``soft_pp_lo_s2`` (partial products)
+
+Synthesis trades spare time for area, and its estimate for a build aimed at
+speed leaves about 1 ns to spare, so the small slack is not a limit of the
+pipeline. The figures come from the command of the synthesis target
+(``make synth``) with ``SYNTH_TOP=slv_soft``, run on the three ``slv_soft*.v``
+files only. Placement and routing have not been run.
 
 Checker
 -------
