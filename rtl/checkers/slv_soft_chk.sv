@@ -25,7 +25,7 @@ module slv_soft_chk (
 
   localparam LAYER_LLR_W = SLV_BITS_MAX * SLV_LLR_INT_W;
 
-  // window fields delayed to the output, and the age since reset
+  // window fields delayed to the output
   logic        [SLV_SOFT_LAT-1:0] chk_start_d;
   logic        [SLV_LAYERS_W-1:0] chk_layers_d    [SLV_SOFT_LAT];
   logic        [   SLV_MOD_W-1:0] chk_mod_d       [SLV_SOFT_LAT];

@@ -25,8 +25,8 @@ module slv_lane (
   output wire lane_llr_valid;
   output wire [SLV_LLR_VEC_W-1:0] lane_llr;
 
-  // A tile's entry lives from its start to its fourth candidate window, at
-  // most 44 + 30 + 96 cycles, so no more than five tiles are ever held.
+  // an entry lives from lane start to the fourth candidate window, at most
+  // 44 + 30 + 96 cycles, so no more than five tiles are held
   localparam CTX_DEPTH = 8;
   localparam CTX_AW = 3;
   localparam CTX_W = SLV_LAYERS_W + SLV_MOD_W + SLV_SCALE_W + SLV_NREC_W + 1;

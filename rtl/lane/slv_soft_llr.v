@@ -65,9 +65,9 @@ module slv_soft_llr (
     end
   end
 
-  // Per-vector fields, signs and relaxed flags are captured once with the
-  // distances and read again by the last stage. The window period keeps them
-  // stable for ten cycles, which covers the five stages below.
+  // fields, signs and relaxed flags are captured once and read again by the
+  // last stage, which is safe because the next vector replaces them only ten
+  // cycles later
   reg        [   SLV_LLR_VEC_N-1:0] soft_neg_s1;
   reg        [   SLV_LLR_VEC_N-1:0] soft_relax_s1;
   reg        [   SLV_LLR_VEC_N-1:0] soft_best_s1;
