@@ -51,12 +51,13 @@ Channel write bank
 ------------------
 
 ``tm_wr_slot`` is the pending slot while a table is pending and otherwise
-``tm_slot_next``. ``tm_wr_retag`` is high for one cycle, in the cycle whose
-ending edge changes the write bank's slot by any means other than a commit.
-That is a capture that replaces a pending table, or a load of a different
-number while no table is pending and no capture takes place. The channel store
-clears the write bank's valid bits on ``tm_wr_retag`` and swaps the banks on
-``tm_commit``.
+``tm_slot_next``. It changes at a commit, at a capture that replaces a pending
+table, and at a load of a different number while no table is pending and no
+capture takes place. ``tm_wr_retag`` is high for one cycle in the cycle that
+ends with one of the last two. A replacing capture raises it even when the new
+number equals the old one, because the bank then holds estimates meant for the
+replaced table. The channel store clears the write bank's valid bits on
+``tm_wr_retag`` and swaps the banks on ``tm_commit``.
 
 Interface
 ---------

@@ -334,6 +334,20 @@ async def host_capture_commit_tables(dut):
     assert result[1] == 0x0000_0777
     await bench.read_all()
 
+    # shadow and count writes completing in the slot_strobe cycle, the last cycle before the capture
+    await bench.write(P["SLV_REG_ARM"], 1)
+    await bench.write(P["SLV_REG_SHADOW_BASE"] + 16, 0x0064_0555)
+    await bench.write(P["SLV_REG_ALLOC_COUNT"], 2)
+    await bench.idle(1, capture=1)
+    await bench.idle(1, commit=1)
+    result = await bench.read(P["SLV_REG_ACTIVE_BASE"] + 16)
+    assert result[1] == 0x0064_0555
+    await bench.write(P["SLV_REG_ARM"], 1)
+    await bench.write(P["SLV_REG_ALLOC_COUNT"], 1, capture=1)
+    await bench.idle(1, commit=1)
+    result = await bench.read(P["SLV_REG_STATUS"])
+    assert result[1] >> P["SLV_ST_ACT_COUNT_LSB"] == 2
+
     # a second capture before the commit replaces the pending table
     await bench.write(P["SLV_REG_ARM"], 1)
     await bench.idle(1, capture=1)
