@@ -88,7 +88,9 @@ Interface
 Candidate slot ``k`` of the list (0 to 19) arrives in window cycle ``k/2`` on
 slot ``k mod 2``. Slot 0 of window cycle 0 holds the best path and must be
 valid. Windows must start at least 10 cycles apart. ``soft_llr`` holds its
-value between valid cycles and is zero after reset.
+value between valid cycles and is zero after reset. A reset drops every
+vector whose LLRs have not yet been delivered, and a window can start in the
+first cycle after ``rst_n`` rises.
 
 Bit mapping
 -----------
@@ -289,4 +291,9 @@ appears exactly ``SLV_SOFT_LAT`` cycles after its window started.
        z, against floating-point max-log with the NR mapper's bits. The
        tolerance is two distance steps times the gain, plus 2^-14 relative,
        plus half an LLR step. The largest error seen was 0.90 of it.
+     - pass
+   * - ``soft_reset_mid_traffic``
+     - reset for two cycles inside a window, with one more vector in the tail.
+       Both are dropped, earlier vectors are delivered, and windows starting in
+       the first cycle after reset and later are bit-exact.
      - pass

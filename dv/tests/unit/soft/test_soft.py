@@ -17,7 +17,7 @@ SEED_SOFT_RELAXED = 5102
 SEED_SOFT_ERASE = 5103
 SEED_SOFT_SATURATION = 5104
 SEED_SOFT_FLOAT = 5105
-SEED_SOFT_PARTIAL = 5106
+SEED_SOFT_RESET = 5106
 
 SLOTS = 20
 PER_CYCLE = 2
@@ -124,7 +124,7 @@ def schedule(items, gaps):
     return starts
 
 
-async def run_windows(dut, items, starts, rng):
+async def run_windows(dut, items, starts, rng, reset_cycles=()):
     """Drive the windows at their start cycles and return the outputs seen, by cycle."""
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     dut.rst_n.value = 0
@@ -141,6 +141,7 @@ async def run_windows(dut, items, starts, rng):
     seen = []
     for cycle in range(last):
         await RisingEdge(dut.clk)
+        dut.rst_n.value = 0 if cycle in reset_cycles else 1
         if cycle in by_cycle:
             item, c = by_cycle[cycle]
             drive_window_cycle(dut, item, c, rng)
@@ -392,6 +393,31 @@ async def soft_float_max_log(dut):
             assert err <= tol, f"bit {b}: rtl {got[b]} float {value:.3f} tol {tol:.3f}"
         assert all(x == 0 for x in got[len(ref):])
     dut._log.info("worst error against float max-log: %.3f of tolerance", worst)
+
+
+@cocotb.test()
+async def soft_reset_mid_traffic(dut):
+    """A reset inside a window drops every vector not yet out, and a window may start right after it."""
+    rng = np.random.default_rng(SEED_SOFT_RESET)
+    items = []
+    for n in range(12):
+        layers = int(rng.integers(1, 5))
+        items.append(random_case(rng, layers, int(rng.integers(0, 4))))
+    starts = schedule(items[:5], [0] * 5)
+    reset_start = starts[4] + 3
+    reset_cycles = range(reset_start, reset_start + 2)
+    cycle = reset_start + 2
+    for n in range(5, 12):
+        starts.append(cycle)
+        cycle += PERIOD
+    seen = await run_windows(dut, items, starts, rng, reset_cycles=reset_cycles)
+    lat = soft_latency()
+    kept = [n for n, start in enumerate(starts) if start + lat < reset_start or start >= reset_start + 2]
+    assert [cycle for cycle, _ in seen] == [starts[n] + lat for n in kept]
+    for n, (_, got) in zip(kept, seen):
+        assert got == expected(items[n]), f"vector {n}"
+    dut._log.info("reset in cycles %d to %d, %d vectors out of %d delivered", reset_start, reset_start + 1,
+                  len(kept), len(items))
 
 
 def test_soft():
