@@ -1,2 +1,11 @@
 // cycles from lane start to R, Z and permutation valid
 localparam SLV_QR_LAT = 44;
+
+// cordic working format and schedule
+localparam SLV_QR_WORK_W = 25;
+localparam SLV_QR_WORK_FRAC = 10;
+localparam SLV_QR_ITER = 8;
+localparam SLV_QR_LEVELS = 8;
+localparam SLV_QR_GAIN_FRAC = 14;
+localparam SLV_QR_GAIN_INV = 9949;
+localparam SLV_QR_SCALE_FRAC = 12;

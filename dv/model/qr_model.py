@@ -1,0 +1,297 @@
+"""Bit-exact model of the sorted CORDIC QR engine slv_qr.
+
+Channel and received samples are integer codes of the 16-bit sample format
+(value = code / 128). A complex code array holds the in-phase code in its real
+part and the quadrature code in its imaginary part. A pair (re, im) of integer
+arrays is accepted wherever a complex array is.
+
+The engine works on a 4 x 8 complex state: columns 0 to 3 hold the sorted
+channel, columns 4 to 7 the four received vectors scaled to symbol units.
+Every rotation acts on pairs of state values (see slv_qr.v for the hardware
+mapping), so the model follows the same pairs, shifts and truncations.
+"""
+
+import math
+
+import numpy as np
+
+SAMPLE_W = 16
+SAMPLE_FRAC = 7
+R_W = 16
+R_FRAC = 7
+Z_W = 18
+Z_FRAC = 7
+NUM_ANT = 4
+NUM_LAYER = 4
+NUM_VEC = 4
+REAL_LEVELS = 8
+
+ITERATIONS = 8
+WORK_W = 25
+WORK_FRAC = 10
+GAIN_FRAC = 14
+SCALE_FRAC = 12
+MOD_NORM_SQ = (2, 10, 42, 170)
+
+# per level: ("P", row, column) phase step, ("E", top, bottom, column) elimination
+SCHEDULE = (
+    (("P", 0, 0), ("P", 1, 0), ("P", 2, 0), ("P", 3, 0)),
+    (("E", 0, 1, 0), ("E", 2, 3, 0)),
+    (("E", 0, 2, 0), ("P", 1, 1), ("P", 3, 1)),
+    (("E", 1, 3, 1), ("P", 2, 1)),
+    (("E", 1, 2, 1), ("P", 3, 2)),
+    (("P", 2, 2),),
+    (("E", 2, 3, 2),),
+    (("P", 3, 3),),
+)
+
+
+def gain_inverse_code(iterations=ITERATIONS, frac=GAIN_FRAC):
+    """1/K of `iterations` CORDIC micro-rotations, rounded to `frac` bits."""
+    gain = 1.0
+    for i in range(iterations):
+        gain *= math.sqrt(1.0 + 2.0 ** (-2 * i))
+    return int(round(2 ** frac / gain))
+
+
+def scale_codes(frac=SCALE_FRAC):
+    """sqrt(2), sqrt(10), sqrt(42), sqrt(170) rounded to `frac` fractional bits."""
+    return tuple(int(round(math.sqrt(c) * 2 ** frac)) for c in MOD_NORM_SQ)
+
+
+GAIN_INV = gain_inverse_code()
+SCALE = scale_codes()
+
+
+def _split(values):
+    if isinstance(values, tuple):
+        return np.asarray(values[0], dtype=np.int64), np.asarray(values[1], dtype=np.int64)
+    values = np.asarray(values)
+    return np.rint(values.real).astype(np.int64), np.rint(values.imag).astype(np.int64)
+
+
+def saturate(values, width):
+    """Clamp to the symmetric range of a signed `width`-bit word."""
+    top = (1 << (width - 1)) - 1
+    return np.clip(values, -top, top)
+
+
+def round_shift(values, shift):
+    """Round half up and drop `shift` fractional bits."""
+    if shift <= 0:
+        return values << -shift
+    return (values + (1 << (shift - 1))) >> shift
+
+
+def sort_columns(norm, layers):
+    """Sorted position of each layer column and the permutation (both (n, 4)).
+
+    Active layers (index below `layers`) are ordered by increasing norm, ties
+    by lower index. Inactive layers keep their own index.
+    """
+    count = norm.shape[0]
+    index = np.arange(NUM_LAYER)
+    active = index[None, :] < np.asarray(layers).reshape(-1, 1)
+    a = norm[:, :, None]
+    b = norm[:, None, :]
+    # before[l, m]: layer m goes ahead of layer l
+    before = (b < a) | ((b == a) & (index[None, None, :] < index[None, :, None]))
+    before &= active[:, None, :]
+    rank = np.where(active, before.sum(axis=2), index[None, :])
+    perm = np.zeros((count, NUM_LAYER), dtype=np.int64)
+    np.put_along_axis(perm, rank, np.broadcast_to(index, (count, NUM_LAYER)).copy(), axis=1)
+    return rank, perm, active
+
+
+def _check_range(values, width, where):
+    top = 1 << (width - 1)
+    if values.size and (values.max() >= top or values.min() < -top):
+        raise OverflowError(f"{where} leaves the {width}-bit working range")
+
+
+def _rotate(u, v, lead, iterations, gain_inv, work_w, clamp=True):
+    """One rotation step on pairs (u, v) of shape (n, pairs), leader column `lead`.
+
+    The leader pair is vectored onto the positive u axis and every other pair
+    follows its directions. Returns the compensated pairs.
+    """
+    x = u[:, lead]
+    y = v[:, lead]
+
+    # quadrant pre-rotation by -90 or +90 degrees
+    flip = (x < 0)[:, None]
+    up = (y >= 0)[:, None]
+    u, v = (np.where(flip, np.where(up, v, -v), u),
+            np.where(flip, np.where(up, -u, u), v))
+
+    # two micro-rotations per cycle
+    for step in range(iterations // 2):
+        i = 2 * step
+        x = u[:, lead]
+        y = v[:, lead]
+        first = np.where(y >= 0, 1, -1)
+        y1 = y - first * (x >> i)
+        second = np.where(y1 >= 0, 1, -1)
+        both = (first * second)[:, None]
+        first = first[:, None]
+        second = second[:, None]
+        u, v = (u + first * (v >> i) + second * (v >> (i + 1)) - both * (u >> (2 * i + 1)),
+                v - first * (u >> i) - second * (u >> (i + 1)) - both * (v >> (2 * i + 1)))
+        _check_range(u, work_w, "rotation")
+        _check_range(v, work_w, "rotation")
+
+    # gain compensation, leader onto the axis
+    u = (u * gain_inv) >> GAIN_FRAC
+    v = (v * gain_inv) >> GAIN_FRAC
+    if clamp:
+        u[:, lead] = np.maximum(u[:, lead], 0)
+    v[:, lead] = 0
+    return u, v
+
+
+def qr_batch(h, y, layers, mod, iterations=ITERATIONS, work_frac=WORK_FRAC, r_w=R_W, r_frac=R_FRAC,
+             z_w=Z_W, z_frac=Z_FRAC):
+    """Sorted QR of n tiles.
+
+    h: (n, 4, 4) complex codes, H[r][l] for receive antenna r and layer l.
+    y: (n, 4, 4) complex codes, y[v][a] for vector v and antenna a.
+    layers, mod: scalars or (n,) arrays.
+    Returns r (n, 8, 8) and z (n, 4, 8) integer codes and perm (n, 4).
+    The keyword arguments exist for the fixed-point study; the hardware uses
+    the defaults.
+    """
+    h_re, h_im = _split(h)
+    y_re, y_im = _split(y)
+    if h_re.ndim == 2:
+        h_re, h_im, y_re, y_im = h_re[None], h_im[None], y_re[None], y_im[None]
+    limit = 1 << (SAMPLE_W - 1)
+    for part in (h_re, h_im, y_re, y_im):
+        if part.size and (part.max() >= limit or part.min() < -limit):
+            raise ValueError("sample code outside the 16-bit range")
+    count = h_re.shape[0]
+    layers = np.broadcast_to(np.asarray(layers, dtype=np.int64), (count,))
+    mod = np.broadcast_to(np.asarray(mod, dtype=np.int64), (count,))
+    work_w = WORK_W + work_frac - WORK_FRAC
+    gain_inv = gain_inverse_code(iterations)
+
+    # column norms and ordering
+    norm = (h_re * h_re + h_im * h_im).sum(axis=1)
+    _, perm, active = sort_columns(norm, layers)
+    keep = np.take_along_axis(active, perm, axis=1)[:, None, :]
+    state_re = np.zeros((count, NUM_ANT, NUM_LAYER + NUM_VEC), dtype=np.int64)
+    state_im = np.zeros_like(state_re)
+    state_re[:, :, :NUM_LAYER] = np.where(keep, np.take_along_axis(h_re, perm[:, None, :], axis=2), 0)
+    state_im[:, :, :NUM_LAYER] = np.where(keep, np.take_along_axis(h_im, perm[:, None, :], axis=2), 0)
+    state_re[:, :, :NUM_LAYER] <<= work_frac - SAMPLE_FRAC
+    state_im[:, :, :NUM_LAYER] <<= work_frac - SAMPLE_FRAC
+
+    # received vectors in symbol units
+    scale = np.asarray(SCALE, dtype=np.int64)[mod][:, None, None]
+    shift = SAMPLE_FRAC + SCALE_FRAC - work_frac
+    state_re[:, :, NUM_LAYER:] = (y_re.transpose(0, 2, 1) * scale) >> shift
+    state_im[:, :, NUM_LAYER:] = (y_im.transpose(0, 2, 1) * scale) >> shift
+
+    for level in SCHEDULE:
+        for op in level:
+            if op[0] == "P":
+                _, row, col = op
+                u, v = _rotate(state_re[:, row, :], state_im[:, row, :], col, iterations, gain_inv, work_w)
+                state_re[:, row, :] = u
+                state_im[:, row, :] = v
+            else:
+                _, top, bottom, col = op
+                width = NUM_LAYER + NUM_VEC
+                u = np.concatenate([state_re[:, top, :], state_im[:, top, :]], axis=1)
+                v = np.concatenate([state_re[:, bottom, :], state_im[:, bottom, :]], axis=1)
+                u, v = _rotate(u, v, col, iterations, gain_inv, work_w)
+                state_re[:, top, :] = u[:, :width]
+                state_im[:, top, :] = u[:, width:]
+                state_re[:, bottom, :] = v[:, :width]
+                state_im[:, bottom, :] = v[:, width:]
+
+    # output formats
+    c_re = saturate(round_shift(state_re[:, :, :NUM_LAYER], work_frac - r_frac), r_w)
+    c_im = saturate(round_shift(state_im[:, :, :NUM_LAYER], work_frac - r_frac), r_w)
+    upper = np.triu(np.ones((NUM_ANT, NUM_LAYER), dtype=bool), 1)
+    r = np.zeros((count, REAL_LEVELS, REAL_LEVELS), dtype=np.int64)
+    diag = np.arange(NUM_LAYER)
+    r[:, 2 * diag, 2 * diag] = c_re[:, diag, diag]
+    r[:, 2 * diag + 1, 2 * diag + 1] = c_re[:, diag, diag]
+    rows, cols = np.nonzero(upper)
+    r[:, 2 * rows, 2 * cols] = c_re[:, rows, cols]
+    r[:, 2 * rows, 2 * cols + 1] = -c_im[:, rows, cols]
+    r[:, 2 * rows + 1, 2 * cols] = c_im[:, rows, cols]
+    r[:, 2 * rows + 1, 2 * cols + 1] = c_re[:, rows, cols]
+
+    z = np.zeros((count, NUM_VEC, REAL_LEVELS), dtype=np.int64)
+    z[:, :, 0::2] = saturate(round_shift(state_re[:, :, NUM_LAYER:], work_frac - z_frac), z_w).transpose(0, 2, 1)
+    z[:, :, 1::2] = saturate(round_shift(state_im[:, :, NUM_LAYER:], work_frac - z_frac), z_w).transpose(0, 2, 1)
+    return r, z, perm
+
+
+def qr_tile(h, y, layers, mod):
+    """One tile: returns r (8, 8), z (4, 8) codes and perm, a list of 4 original layers."""
+    r, z, perm = qr_batch(h, y, layers, mod)
+    return r[0], z[0], [int(p) for p in perm[0]]
+
+
+def _pack(re, im, positions):
+    mask = (1 << SAMPLE_W) - 1
+    word = 0
+    for (index, value_re, value_im) in zip(positions, re, im):
+        word |= ((int(value_re) & mask) | ((int(value_im) & mask) << SAMPLE_W)) << (index * 2 * SAMPLE_W)
+    return word
+
+
+def pack_h(h):
+    """Flat H bus: H[r][l] at bits (r*4+l)*32, in-phase low."""
+    re, im = _split(h)
+    return _pack(re.ravel(), im.ravel(), range(NUM_ANT * NUM_LAYER))
+
+
+def pack_y(y):
+    """Flat Y bus: vector v antenna a at bits (v*4+a)*32, in-phase low."""
+    re, im = _split(y)
+    return _pack(re.ravel(), im.ravel(), range(NUM_VEC * NUM_ANT))
+
+
+def _signed(word, width):
+    word &= (1 << width) - 1
+    return word - (1 << width) if word >> (width - 1) else word
+
+
+def _unpack(bus, count, width):
+    return np.array([_signed(int(bus) >> (index * width), width) for index in range(count)], dtype=np.int64)
+
+
+def unpack_r(bus):
+    """8 x 8 R codes from the flat bus, R[i][j] at bits (i*8+j)*16."""
+    return _unpack(bus, REAL_LEVELS * REAL_LEVELS, R_W).reshape(REAL_LEVELS, REAL_LEVELS)
+
+
+def unpack_z(bus):
+    """4 x 8 Z codes from the flat bus, vector v element i at bits (v*8+i)*18."""
+    return _unpack(bus, NUM_VEC * REAL_LEVELS, Z_W).reshape(NUM_VEC, REAL_LEVELS)
+
+
+def unpack_perm(bus):
+    """Original layer at each sorted position from the 8-bit permutation bus."""
+    return [(int(bus) >> (2 * p)) & 3 for p in range(NUM_LAYER)]
+
+
+def pack_r(r):
+    word = 0
+    for index, value in enumerate(np.asarray(r).ravel()):
+        word |= (int(value) & ((1 << R_W) - 1)) << (index * R_W)
+    return word
+
+
+def pack_z(z):
+    word = 0
+    for index, value in enumerate(np.asarray(z).ravel()):
+        word |= (int(value) & ((1 << Z_W) - 1)) << (index * Z_W)
+    return word
+
+
+def pack_perm(perm):
+    return sum(int(layer) << (2 * p) for p, layer in enumerate(perm))
