@@ -9,7 +9,9 @@ ignore writes.
 An access to an unmapped address, including every hole in the map below and
 any address with ``PADDR[1:0]`` other than 0, completes with PSLVERR and
 changes nothing. So does a write to a read-only register, and a write to
-ALLOC_COUNT of a value above 16. A read of a write-only register returns 0 and
+ALLOC_COUNT whose word, after the byte enables are applied, is above 16. The
+unlisted bits of ALLOC_COUNT take part in that comparison, so a count of 32 is
+refused rather than taken as 0. A read of a write-only register returns 0 and
 is not an error.
 
 Register map

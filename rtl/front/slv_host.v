@@ -74,30 +74,33 @@ module slv_host (
   localparam HOST_TAB_ENTRY_LSB = 4;
   localparam HOST_TAB_WORD_LSB = 2;
 
+  reg  [SLV_ALLOC_CNT_W-1:0] host_alloc_count_q;
+
   // access decode
-  wire                      host_access;
-  wire                      host_wr;
-  wire                      host_aligned;
-  wire                      host_sel_id;
-  wire                      host_sel_slot;
-  wire                      host_sel_count;
-  wire                      host_sel_arm;
-  wire                      host_sel_status;
-  wire                      host_sel_irq_status;
-  wire                      host_sel_irq_mask;
-  wire                      host_sel_cnt_clear;
-  wire                      host_sel_cnt;
-  wire                      host_sel_shadow;
-  wire                      host_sel_act;
-  wire                      host_sel_pend;
-  wire                      host_mapped;
-  wire                      host_read_only;
-  wire                      host_count_bad;
-  wire                      host_error;
-  wire                      host_wr_ok;
-  wire                      host_byte0;
-  wire [    SLV_APB_DW-1:0] host_byte_mask;
-  wire [HOST_CNT_IDX_W-1:0] host_cnt_idx;
+  wire                       host_access;
+  wire                       host_wr;
+  wire                       host_aligned;
+  wire                       host_sel_id;
+  wire                       host_sel_slot;
+  wire                       host_sel_count;
+  wire                       host_sel_arm;
+  wire                       host_sel_status;
+  wire                       host_sel_irq_status;
+  wire                       host_sel_irq_mask;
+  wire                       host_sel_cnt_clear;
+  wire                       host_sel_cnt;
+  wire                       host_sel_shadow;
+  wire                       host_sel_act;
+  wire                       host_sel_pend;
+  wire                       host_mapped;
+  wire                       host_read_only;
+  wire                       host_count_bad;
+  wire [     SLV_APB_DW-1:0] host_count_word;
+  wire                       host_error;
+  wire                       host_wr_ok;
+  wire                       host_byte0;
+  wire [     SLV_APB_DW-1:0] host_byte_mask;
+  wire [ HOST_CNT_IDX_W-1:0] host_cnt_idx;
 
   assign host_access = s_apb_psel && s_apb_penable && port_en;
   assign host_wr = host_access && s_apb_pwrite;
@@ -128,8 +131,10 @@ module slv_host (
 
   // every control register sits in byte lane 0
   assign host_byte0 = s_apb_pstrb[0];
-  assign host_count_bad = host_sel_count && host_byte0 &&
-      s_apb_pwdata[SLV_ALLOC_CNT_W-1:0] > HOST_COUNT_MAX;
+  // reserved bits count too, so that a count of 32 or more is refused rather than truncated
+  assign host_count_word = ({{(SLV_APB_DW - SLV_ALLOC_CNT_W) {1'b0}}, host_alloc_count_q} &
+      ~host_byte_mask) | (s_apb_pwdata & host_byte_mask);
+  assign host_count_bad = host_sel_count && host_count_word > HOST_COUNT_MAX;
   assign host_error = !host_mapped || (s_apb_pwrite && (host_read_only || host_count_bad));
   assign host_wr_ok = host_wr && !host_error;
 
@@ -144,7 +149,6 @@ module slv_host (
   assign host_cnt_idx = s_apb_paddr[HOST_TAB_WORD_LSB+:HOST_CNT_IDX_W];
 
   // control registers
-  reg  [SLV_ALLOC_CNT_W-1:0] host_alloc_count_q;
   reg                        host_armed_q;
   reg  [    SLV_NUM_IRQ-1:0] host_irq_status_q;
   reg  [    SLV_NUM_IRQ-1:0] host_irq_mask_q;
@@ -162,8 +166,8 @@ module slv_host (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       host_alloc_count_q <= {SLV_ALLOC_CNT_W{1'b0}};
-    end else if (host_wr_ok && host_sel_count && host_byte0) begin
-      host_alloc_count_q <= s_apb_pwdata[SLV_ALLOC_CNT_W-1:0];
+    end else if (host_wr_ok && host_sel_count) begin
+      host_alloc_count_q <= host_count_word[SLV_ALLOC_CNT_W-1:0];
     end
   end
 

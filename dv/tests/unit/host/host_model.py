@@ -198,10 +198,19 @@ class HostModel:
         if write:
             if kind in self.READ_ONLY:
                 return True, 0
-            if kind == "alloc_count" and strb & 1 and data & 0x1F > NUM_ALLOC:
+            if kind == "alloc_count" and self.merge(self.alloc_count, data, strb) > NUM_ALLOC:
                 return True, 0
             return False, 0
         return False, self.read_value(kind, index)
+
+    @staticmethod
+    def merge(old, data, strb):
+        """A word written with byte enables over its old value."""
+        mask = 0
+        for lane in range(4):
+            if (strb >> lane) & 1:
+                mask |= 0xFF << (8 * lane)
+        return (old & ~mask) | (data & mask)
 
     def cycle(self, access=None, capture=0, commit=0, events=0):
         """Advance one clock edge. access is (write, addr, data, strb) for a completing access."""
@@ -263,8 +272,8 @@ class HostModel:
             self.armed = data & 1
         elif capture:
             self.armed = 0
-        if kind == "alloc_count" and byte0:
-            self.alloc_count = data & 0x1F
+        if kind == "alloc_count":
+            self.alloc_count = self.merge(self.alloc_count, data, strb)
         self.slot_load = int(kind == "slot_next" and byte0)
         if self.slot_load:
             self.slot_value = data & 0xFF

@@ -190,7 +190,7 @@ async def host_reset_and_apb_master(dut):
         for _ in range(6):
             await master_write(addr, random.getrandbits(32), strb=random.randrange(16))
             await master_read(addr)
-    for value in (16, 17, 31, 0, 9):
+    for value in (16, 17, 31, 0, 9, 0x20, 0x100, 0x8000_0003):
         await master_write(P["SLV_REG_ALLOC_COUNT"], value)
         await master_read(P["SLV_REG_ALLOC_COUNT"])
 
