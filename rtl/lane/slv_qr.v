@@ -65,9 +65,11 @@ module slv_qr (
   reg [SLV_R_FLAT_W-1:0] qr_out_r_q;
   reg [SLV_Z_TILE_W-1:0] qr_out_z_q;
   reg [SLV_PERM_W-1:0] qr_out_perm_q;
-  reg [ROWS*CTRL_W-1:0] qr_ctrl;
+  reg [ROWS*CTRL_W-1:0] qr_ctrl_next;
+  reg [ROWS*CTRL_W-1:0] qr_ctrl_q;
 
   wire qr_last;
+  wire [LEVEL_W-1:0] qr_level_next;
   wire qr_comp;
   wire [STATE_W-1:0] qr_pair_u;
   wire [STATE_W-1:0] qr_pair_v;
@@ -129,6 +131,8 @@ module slv_qr (
   // level and phase counters
   assign qr_last = qr_busy_q && (qr_level_q == LAST_LEVEL) && (qr_phase_q == COMP_PHASE);
   assign qr_comp = qr_phase_q == COMP_PHASE;
+  assign qr_level_next = qr_load ? {LEVEL_W{1'b0}} :
+      (qr_busy_q && qr_comp) ? qr_level_q + 1'b1 : qr_level_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -136,16 +140,17 @@ module slv_qr (
       qr_level_q <= {LEVEL_W{1'b0}};
       qr_phase_q <= {PHASE_W{1'b0}};
       qr_out_valid_q <= 1'b0;
+      qr_ctrl_q <= {ROWS * CTRL_W{1'b0}};
     end else begin
       qr_out_valid_q <= qr_last;
+      qr_level_q <= qr_level_next;
+      qr_ctrl_q <= qr_ctrl_next;
       if (qr_load) begin
         qr_busy_q  <= 1'b1;
-        qr_level_q <= {LEVEL_W{1'b0}};
         qr_phase_q <= {PHASE_W{1'b0}};
       end else if (qr_busy_q) begin
         if (qr_comp) begin
           qr_phase_q <= {PHASE_W{1'b0}};
-          qr_level_q <= qr_level_q + 1'b1;
           if (qr_level_q == LAST_LEVEL) qr_busy_q <= 1'b0;
         end else begin
           qr_phase_q <= qr_phase_q + 1'b1;
@@ -155,10 +160,11 @@ module slv_qr (
   end
 
   // rotation schedule, per row {mode, partner, column}, row 3 first
+  // The decode is registered ahead of its level to keep it off the rotation path.
   always @* begin
-    case (qr_level_q)
+    case (qr_level_next)
       3'd0:
-      qr_ctrl = {
+      qr_ctrl_next = {
         MODE_PHASE,
         2'd0,
         2'd0,
@@ -173,11 +179,11 @@ module slv_qr (
         2'd0
       };
       3'd1:
-      qr_ctrl = {
+      qr_ctrl_next = {
         MODE_BOTTOM, 2'd2, 2'd0, MODE_TOP, 2'd3, 2'd0, MODE_BOTTOM, 2'd0, 2'd0, MODE_TOP, 2'd1, 2'd0
       };
       3'd2:
-      qr_ctrl = {
+      qr_ctrl_next = {
         MODE_PHASE,
         2'd0,
         2'd1,
@@ -192,23 +198,23 @@ module slv_qr (
         2'd0
       };
       3'd3:
-      qr_ctrl = {
+      qr_ctrl_next = {
         MODE_BOTTOM, 2'd1, 2'd1, MODE_PHASE, 2'd0, 2'd1, MODE_TOP, 2'd3, 2'd1, MODE_IDLE, 2'd0, 2'd0
       };
       3'd4:
-      qr_ctrl = {
+      qr_ctrl_next = {
         MODE_PHASE, 2'd0, 2'd2, MODE_BOTTOM, 2'd1, 2'd1, MODE_TOP, 2'd2, 2'd1, MODE_IDLE, 2'd0, 2'd0
       };
       3'd5:
-      qr_ctrl = {
+      qr_ctrl_next = {
         MODE_IDLE, 2'd0, 2'd0, MODE_PHASE, 2'd0, 2'd2, MODE_IDLE, 2'd0, 2'd0, MODE_IDLE, 2'd0, 2'd0
       };
       3'd6:
-      qr_ctrl = {
+      qr_ctrl_next = {
         MODE_BOTTOM, 2'd2, 2'd2, MODE_TOP, 2'd3, 2'd2, MODE_IDLE, 2'd0, 2'd0, MODE_IDLE, 2'd0, 2'd0
       };
       default:
-      qr_ctrl = {
+      qr_ctrl_next = {
         MODE_PHASE, 2'd0, 2'd3, MODE_IDLE, 2'd0, 2'd0, MODE_IDLE, 2'd0, 2'd0, MODE_IDLE, 2'd0, 2'd0
       };
     endcase
@@ -226,9 +232,9 @@ module slv_qr (
       wire [1:0] row_source;
       wire [4:0] row_lead;
 
-      assign row_mode = qr_ctrl[row*CTRL_W+4+:2];
-      assign row_partner = qr_ctrl[row*CTRL_W+2+:2];
-      assign row_column = qr_ctrl[row*CTRL_W+:2];
+      assign row_mode = qr_ctrl_q[row*CTRL_W+4+:2];
+      assign row_partner = qr_ctrl_q[row*CTRL_W+2+:2];
+      assign row_column = qr_ctrl_q[row*CTRL_W+:2];
       assign row_source = (row_mode == MODE_BOTTOM) ? row_partner : row;
       assign row_lead = row * COLS + {3'b000, row_column};
 
