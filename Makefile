@@ -17,7 +17,7 @@ all: lint test elab
 ci: lint test elab mutants
 
 lint:
-	$(VERILATOR_LINT) -F rtl/slv_top.f -F rtl/slv_macros.f
+	$(VERILATOR_LINT) rtl/lint/verilator.vlt -F rtl/slv_top.f -F rtl/slv_macros.f
 	$(SLANG_LINT) -F rtl/slv_top.f -F rtl/slv_macros.f
 
 test:

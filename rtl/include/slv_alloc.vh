@@ -1,3 +1,5 @@
+// every module includes the whole set and uses a subset
+/* verilator lint_off UNUSEDPARAM */
 // one allocation entry as held in the pending and active tables
 localparam SLV_AE_VALID_LSB = 0;
 localparam SLV_AE_RNTI_LSB = 1;
@@ -13,3 +15,4 @@ localparam SLV_AE_SCALE_LSB = SLV_AE_MOD_LSB + SLV_MOD_W;
 localparam SLV_AE_DEADLINE_LSB = SLV_AE_SCALE_LSB + SLV_SCALE_W;
 localparam SLV_AE_W = SLV_AE_DEADLINE_LSB + SLV_DEADLINE_W;
 localparam SLV_ATABLE_W = SLV_NUM_ALLOC * SLV_AE_W;
+/* verilator lint_on UNUSEDPARAM */

@@ -1,3 +1,5 @@
+// every module includes the whole set and uses a subset
+/* verilator lint_off UNUSEDPARAM */
 // re stream tuser
 localparam SLV_RE_USER_W = SLV_SYM_W;
 
@@ -16,3 +18,4 @@ localparam SLV_LU_SYM_LSB = SLV_LU_SLOT_LSB + SLV_SLOT_W;
 localparam SLV_LU_TIME_LSB = SLV_LU_SYM_LSB + SLV_SYM_W;
 localparam SLV_LU_ERASE_LSB = SLV_LU_TIME_LSB + SLV_TIME_W;
 localparam SLV_LLR_USER_W = SLV_LU_ERASE_LSB + 1;
+/* verilator lint_on UNUSEDPARAM */

@@ -1,3 +1,5 @@
+// every module includes the whole set and uses a subset
+/* verilator lint_off UNUSEDPARAM */
 // carrier and tiling
 localparam SLV_NUM_ANT = 4;
 localparam SLV_NUM_LAYER = 4;
@@ -108,3 +110,4 @@ localparam SLV_PORT_GUARD_EDGES = SLV_RST_SYNC_STAGES + 1;
 
 // fixed schedule: cycles from a tile's issue to its lane start
 localparam SLV_LANE_IN_LAT = 3;
+/* verilator lint_on UNUSEDPARAM */

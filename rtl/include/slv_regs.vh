@@ -1,3 +1,5 @@
+// every module includes the whole set and uses a subset
+/* verilator lint_off UNUSEDPARAM */
 // register addresses (byte offsets)
 localparam [11:0] SLV_REG_ID = 12'h000;
 localparam [11:0] SLV_REG_SLOT_NEXT = 12'h004;
@@ -57,3 +59,4 @@ localparam SLV_D2_LAYERS_LSB = 20;
 localparam SLV_D2_MOD_LSB = 24;
 localparam SLV_D3_SCALE_LSB = 0;
 localparam SLV_D3_DEADLINE_LSB = 16;
+/* verilator lint_on UNUSEDPARAM */

@@ -1,3 +1,5 @@
+// every module includes the whole set and uses a subset
+/* verilator lint_off UNUSEDPARAM */
 // tile descriptor, built by the ingest and carried with every tile
 localparam SLV_TD_ALLOC_LSB = 0;
 localparam SLV_TD_RNTI_LSB = SLV_TD_ALLOC_LSB + SLV_ALLOC_W;
@@ -15,3 +17,4 @@ localparam SLV_TD_ERASE_LSB = SLV_TD_TIME_LSB + SLV_TIME_W;
 localparam SLV_TD_DEADLINE_LSB = SLV_TD_ERASE_LSB + 1;
 localparam SLV_TD_TILE_LSB = SLV_TD_DEADLINE_LSB + SLV_DEADLINE_W;
 localparam SLV_TD_W = SLV_TD_TILE_LSB + SLV_TILE_W;
+/* verilator lint_on UNUSEDPARAM */
