@@ -2,8 +2,9 @@
 
 Channel and received samples are integer codes of the 16-bit sample format
 (value = code / 128). A complex code array holds the in-phase code in its real
-part and the quadrature code in its imaginary part. A pair (re, im) of integer
-arrays is accepted wherever a complex array is.
+part and the quadrature code in its imaginary part. A tuple (re, im) of integer
+arrays, or an integer array with a last axis of (I, Q) pairs, is accepted
+wherever a complex array is.
 
 The engine works on a 4 x 8 complex state: columns 0 to 3 hold the sorted
 channel, columns 4 to 7 the four received vectors scaled to symbol units.
@@ -46,10 +47,10 @@ SCHEDULE = (
 )
 
 
-def gain_inverse_code(iterations=ITERATIONS, frac=GAIN_FRAC):
-    """1/K of `iterations` CORDIC micro-rotations, rounded to `frac` bits."""
+def gain_inverse_code(iterations=ITERATIONS, correction=True, frac=GAIN_FRAC):
+    """1/K of `iterations` CORDIC micro-rotations and the correction, rounded to `frac` bits."""
     gain = 1.0
-    for i in range(iterations):
+    for i in range(iterations + int(correction)):
         gain *= math.sqrt(1.0 + 2.0 ** (-2 * i))
     return int(round(2 ** frac / gain))
 
@@ -67,6 +68,8 @@ def _split(values):
     if isinstance(values, tuple):
         return np.asarray(values[0], dtype=np.int64), np.asarray(values[1], dtype=np.int64)
     values = np.asarray(values)
+    if not np.iscomplexobj(values) and values.ndim >= 3 and values.shape[-1] == 2:
+        return values[..., 0].astype(np.int64), values[..., 1].astype(np.int64)
     return np.rint(values.real).astype(np.int64), np.rint(values.imag).astype(np.int64)
 
 
@@ -109,11 +112,12 @@ def _check_range(values, width, where):
         raise OverflowError(f"{where} leaves the {width}-bit working range")
 
 
-def _rotate(u, v, lead, iterations, gain_inv, work_w, clamp=True):
+def _rotate(u, v, lead, iterations, gain_inv, work_w, correction=True):
     """One rotation step on pairs (u, v) of shape (n, pairs), leader column `lead`.
 
     The leader pair is vectored onto the positive u axis and every other pair
-    follows its directions. Returns the compensated pairs.
+    follows its directions. Micro-rotation `iterations` is the correction,
+    applied with the compensation. Returns the compensated pairs.
     """
     x = u[:, lead]
     y = v[:, lead]
@@ -140,17 +144,21 @@ def _rotate(u, v, lead, iterations, gain_inv, work_w, clamp=True):
         _check_range(u, work_w, "rotation")
         _check_range(v, work_w, "rotation")
 
-    # gain compensation, leader onto the axis
+    # correction micro-rotation and gain compensation in the resolve cycle
+    if correction:
+        last = np.where(v[:, lead] >= 0, 1, -1)[:, None]
+        u, v = u + last * (v >> iterations), v - last * (u >> iterations)
+    _check_range(u, work_w, "correction")
+    _check_range(v, work_w, "correction")
     u = (u * gain_inv) >> GAIN_FRAC
     v = (v * gain_inv) >> GAIN_FRAC
-    if clamp:
-        u[:, lead] = np.maximum(u[:, lead], 0)
+    u[:, lead] = np.maximum(u[:, lead], 0)
     v[:, lead] = 0
     return u, v
 
 
-def qr_batch(h, y, layers, mod, iterations=ITERATIONS, work_frac=WORK_FRAC, r_w=R_W, r_frac=R_FRAC,
-             z_w=Z_W, z_frac=Z_FRAC):
+def qr_batch(h, y, layers, mod, iterations=ITERATIONS, correction=True, work_frac=WORK_FRAC, r_w=R_W,
+             r_frac=R_FRAC, z_w=Z_W, z_frac=Z_FRAC):
     """Sorted QR of n tiles.
 
     h: (n, 4, 4) complex codes, H[r][l] for receive antenna r and layer l.
@@ -172,7 +180,7 @@ def qr_batch(h, y, layers, mod, iterations=ITERATIONS, work_frac=WORK_FRAC, r_w=
     layers = np.broadcast_to(np.asarray(layers, dtype=np.int64), (count,))
     mod = np.broadcast_to(np.asarray(mod, dtype=np.int64), (count,))
     work_w = WORK_W + work_frac - WORK_FRAC
-    gain_inv = gain_inverse_code(iterations)
+    gain_inv = gain_inverse_code(iterations, correction)
 
     # column norms and ordering
     norm = (h_re * h_re + h_im * h_im).sum(axis=1)
@@ -195,7 +203,8 @@ def qr_batch(h, y, layers, mod, iterations=ITERATIONS, work_frac=WORK_FRAC, r_w=
         for op in level:
             if op[0] == "P":
                 _, row, col = op
-                u, v = _rotate(state_re[:, row, :], state_im[:, row, :], col, iterations, gain_inv, work_w)
+                u, v = _rotate(state_re[:, row, :], state_im[:, row, :], col, iterations, gain_inv, work_w,
+                               correction)
                 state_re[:, row, :] = u
                 state_im[:, row, :] = v
             else:
@@ -203,7 +212,7 @@ def qr_batch(h, y, layers, mod, iterations=ITERATIONS, work_frac=WORK_FRAC, r_w=
                 width = NUM_LAYER + NUM_VEC
                 u = np.concatenate([state_re[:, top, :], state_im[:, top, :]], axis=1)
                 v = np.concatenate([state_re[:, bottom, :], state_im[:, bottom, :]], axis=1)
-                u, v = _rotate(u, v, col, iterations, gain_inv, work_w)
+                u, v = _rotate(u, v, col, iterations, gain_inv, work_w, correction)
                 state_re[:, top, :] = u[:, :width]
                 state_im[:, top, :] = u[:, width:]
                 state_re[:, bottom, :] = v[:, :width]

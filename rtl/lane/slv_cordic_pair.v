@@ -47,6 +47,8 @@ module slv_cordic_pair (
   wire signed [SLV_QR_WORK_W-1:0] u_minus;
   wire signed [SLV_QR_WORK_W-1:0] v_plus;
   wire signed [SLV_QR_WORK_W-1:0] v_minus;
+  wire signed [SLV_QR_WORK_W-1:0] u_fine;
+  wire signed [SLV_QR_WORK_W-1:0] v_fine;
   // the product keeps its dropped fraction and sign extension
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [PROD_W-1:0] u_prod;
@@ -116,10 +118,12 @@ module slv_cordic_pair (
   assign u_rot = pair_second ? u_plus : u_minus;
   assign v_rot = pair_second ? v_plus : v_minus;
 
-  // gain compensation, leader onto the positive axis
-  assign u_prod = u_in * GAIN_INV;
-  assign v_prod = v_in * GAIN_INV;
-  assign u_gain = (pair_lead && u_in[SLV_QR_WORK_W-1]) ? {SLV_QR_WORK_W{1'b0}} :
+  // correction micro-rotation and gain compensation, leader onto the positive axis
+  assign u_fine = pair_first ? v_in >>> SLV_QR_ITER : -(v_in >>> SLV_QR_ITER);
+  assign v_fine = pair_first ? u_in >>> SLV_QR_ITER : -(u_in >>> SLV_QR_ITER);
+  assign u_prod = u_in * GAIN_INV + u_fine * GAIN_INV;
+  assign v_prod = v_in * GAIN_INV - v_fine * GAIN_INV;
+  assign u_gain = (pair_lead && u_prod[PROD_W-1]) ? {SLV_QR_WORK_W{1'b0}} :
       u_prod[SLV_QR_GAIN_FRAC+:SLV_QR_WORK_W];
   assign v_gain = pair_lead ? {SLV_QR_WORK_W{1'b0}} : v_prod[SLV_QR_GAIN_FRAC+:SLV_QR_WORK_W];
 

@@ -69,6 +69,7 @@ module slv_qr (
   reg [ROWS*CTRL_W-1:0] qr_ctrl_q;
 
   wire qr_last;
+  wire qr_last_first;
   wire [LEVEL_W-1:0] qr_level_next;
   wire qr_comp;
   wire [STATE_W-1:0] qr_pair_u;
@@ -298,8 +299,10 @@ module slv_qr (
   end
 
   // rounding and saturation of the final state
-  // Row 3 is still in its last phase step, so its compensation and the output
-  // rounding are taken in one sum to keep a single carry chain in that cycle.
+  // Row 3 is still in its last phase step, so its correction, compensation and
+  // output rounding are taken in one sum to keep a single carry chain there.
+  assign qr_last_first = ~qr_im_q[((ROWS-1)*COLS+ROWS-1)*WORK_W+WORK_W-1];
+
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_final_row
       for (col = 0; col < COLS; col = col + 1) begin : g_final_col
@@ -323,10 +326,15 @@ module slv_qr (
           wire signed [FUSED_W-1:0] fused_im;
           /* verilator lint_on UNUSEDSIGNAL */
 
-          assign fused_re = state_re * GAIN_INV + FUSED_HALF;
-          assign fused_im = state_im * GAIN_INV + FUSED_HALF;
+          wire signed [ WORK_W-1:0] fine_re;
+          wire signed [ WORK_W-1:0] fine_im;
+
+          assign fine_re  = qr_last_first ? state_im >>> SLV_QR_ITER : -(state_im >>> SLV_QR_ITER);
+          assign fine_im  = qr_last_first ? state_re >>> SLV_QR_ITER : -(state_re >>> SLV_QR_ITER);
+          assign fused_re = state_re * GAIN_INV + fine_re * GAIN_INV + FUSED_HALF;
+          assign fused_im = state_im * GAIN_INV - fine_im * GAIN_INV + FUSED_HALF;
           if (col == ROWS - 1) begin : g_lead
-            assign round_re = state_re[WORK_W-1] ? {(WORK_W + 1) {1'b0}} :
+            assign round_re = fused_re[FUSED_W-1] ? {(WORK_W + 1) {1'b0}} :
                 fused_re[SLV_QR_GAIN_FRAC+SHIFT+:WORK_W+1];
             assign round_im = {(WORK_W + 1) {1'b0}};
           end else begin : g_follow
