@@ -13,9 +13,10 @@ ASAP7_SLOW_LIBS = \
 # structural checks of the whole design: latches, loops, undriven and multiply driven nets
 ELAB_CMD = gatesyn lint --top slv_top --rules chip --no-latches --portable -F rtl/slv_top.f -F rtl/slv_macros.f
 
-# synthesis at the slow corner with the project constraints
-SYNTH_CMD = gatesyn --top $(SYNTH_TOP) $(foreach lib,$(ASAP7_SLOW_LIBS),--lib $(lib)) \
-  --sdc syn/constraints.sdc --same-polarity --threads $(NPROC) \
-  --stat $(SYNTH_DIR)/$(SYNTH_TOP).stat -o $(SYNTH_DIR)/$(SYNTH_TOP).v -F rtl/slv_top.f
+# synthesis at the slow corner with the project constraints, any module of the
+# file list as top, with netlist, timing and cell reports in SYNTH_DIR
+SYNTH_MEMORY_BITS ?= 4096
+SYNTH_CMD = gatesyn tools/synth.tcl $(SYNTH_TOP) $(SYNTH_DIR) rtl/slv_top.f \
+  syn/constraints.sdc $(NPROC) $(SYNTH_MEMORY_BITS) $(ASAP7_SLOW_LIBS)
 
 TOOLS_VERSION_CMD = gatesyn --version; poppy --version; eqcheck --version; laypnr -version
