@@ -10,7 +10,7 @@ include tools/tools.mk
 VERILATOR_LINT = verilator --lint-only -Wall -Wno-MULTITOP --top-module slv_top -Irtl/include
 SLANG_LINT = slang --top slv_top -Irtl/include --error-limit=50
 
-.PHONY: all ci lint test test-unit test-top elab mutants synth formal clean tools-version
+.PHONY: all ci lint test test-unit test-top elab mutants synth synth-unit formal clean tools-version
 
 all: lint test elab
 
@@ -37,7 +37,16 @@ mutants:
 
 synth:
 	mkdir -p $(SYNTH_DIR)
-	$(SYNTH_CMD) | tee $(SYNTH_DIR)/$(SYNTH_TOP).log
+	set -o pipefail; $(SYNTH_CMD) 2>&1 | tee $(SYNTH_DIR)/$(SYNTH_TOP).log
+	cat $(SYNTH_DIR)/$(SYNTH_TOP).summary
+
+SYNTH_UNITS ?= slv_qr slv_kbest slv_soft slv_lane slv_output slv_dispatch \
+  slv_ingest slv_chan_store slv_host slv_timing
+
+synth-unit:
+	set -e; for unit in $(SYNTH_UNITS); do \
+	  $(MAKE) --no-print-directory synth SYNTH_TOP=$$unit SYNTH_DIR=$(SYNTH_DIR)/$$unit; \
+	done
 
 formal:
 	python3 formal/run_formal.py --build $(BUILD)/formal
