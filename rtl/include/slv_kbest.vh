@@ -1,2 +1,242 @@
 // cycles from a vector entering the search to the first cycle of its candidate window
-localparam SLV_KB_LAT = 96;
+localparam SLV_KB_LAT = 94;
+
+// search datapath
+localparam SLV_KB_C_W = 24;
+localparam SLV_KB_C_FLAT_W = SLV_REAL_LEVELS * SLV_KB_C_W;
+localparam SLV_KB_RES_W = 25;
+localparam SLV_KB_SQ_IN_W = 16;
+localparam SLV_KB_INC_W = 25;
+localparam SLV_KB_TAB_N = 16;
+localparam SLV_KB_TAB_W = 21;
+localparam SLV_KB_TAB_FLAT_W = SLV_KB_TAB_N * SLV_KB_TAB_W;
+localparam SLV_KB_POINTS = 16;
+localparam SLV_KB_PIDX_W = 4;
+localparam SLV_KB_CHILDREN = 11;
+localparam SLV_KB_SYMS_W = SLV_KB_CHILDREN * SLV_PAM_W;
+localparam SLV_KB_KEYS_W = (SLV_KB_CHILDREN - 1) * SLV_PED_W;
+localparam SLV_KB_LEFT_W = 4;
+localparam SLV_KB_TAG_W = 4;
+localparam [SLV_PED_W-1:0] SLV_KB_PED_MAX = {SLV_PED_W{1'b1}};
+
+// schedule, in cycles after kb_in_valid
+localparam SLV_KB_TL_FIELDS = 4;
+localparam SLV_KB_TL_LEN = 104;
+localparam SLV_KB_ROOT_F1 = 2;
+localparam SLV_KB_ROOT_OUT = 6;
+localparam SLV_KB_ROOT_DISC = 11;
+localparam SLV_KB_PAIR_A0 = 6;
+localparam SLV_KB_LEVEL_PERIOD = 13;
+localparam SLV_KB_L6_A0 = 14;
+localparam SLV_KB_SLICE = 27;
+localparam SLV_KB_FLIP_BITS = 3;
+localparam SLV_KB_DISC_CYCLES = 7;
+localparam SLV_KB_COMPL_DLY = 10;
+
+// search arithmetic shared by the search modules
+function kb_ge_thr;
+  input [SLV_KB_C_W-1:0] b;
+  input [SLV_KB_TAB_FLAT_W-1:0] tab;
+  input integer p;
+  reg signed [SLV_KB_RES_W-1:0] bx;
+  reg signed [SLV_KB_RES_W-1:0] tx;
+  reg signed [SLV_KB_RES_W-1:0] diff;
+  integer t;
+  begin
+    t = 2 * p - 16;
+    bx = {{(SLV_KB_RES_W - SLV_KB_C_W) {b[SLV_KB_C_W-1]}}, b};
+    if (t < 0) begin
+      tx = {{(SLV_KB_RES_W - SLV_KB_TAB_W) {tab[(-t)*SLV_KB_TAB_W+SLV_KB_TAB_W-1]}}, tab[(-t)*SLV_KB_TAB_W+:SLV_KB_TAB_W]};
+      diff = bx + tx;
+    end else begin
+      tx = {{(SLV_KB_RES_W - SLV_KB_TAB_W) {tab[t*SLV_KB_TAB_W+SLV_KB_TAB_W-1]}}, tab[t*SLV_KB_TAB_W+:SLV_KB_TAB_W]};
+      diff = bx - tx;
+    end
+    kb_ge_thr = ~diff[SLV_KB_RES_W-1];
+  end
+endfunction
+
+function [SLV_KB_RES_W-1:0] kb_point_res;
+  input [SLV_KB_C_W-1:0] b;
+  input [SLV_KB_TAB_FLAT_W-1:0] tab;
+  input integer p;
+  reg signed [SLV_KB_RES_W-1:0] bx;
+  reg signed [SLV_KB_RES_W-1:0] tx;
+  integer a;
+  begin
+    a = 2 * p - 15;
+    bx = {{(SLV_KB_RES_W - SLV_KB_C_W) {b[SLV_KB_C_W-1]}}, b};
+    if (a < 0) begin
+      tx = {{(SLV_KB_RES_W - SLV_KB_TAB_W) {tab[(-a)*SLV_KB_TAB_W+SLV_KB_TAB_W-1]}}, tab[(-a)*SLV_KB_TAB_W+:SLV_KB_TAB_W]};
+      kb_point_res = bx + tx;
+    end else begin
+      tx = {{(SLV_KB_RES_W - SLV_KB_TAB_W) {tab[a*SLV_KB_TAB_W+SLV_KB_TAB_W-1]}}, tab[a*SLV_KB_TAB_W+:SLV_KB_TAB_W]};
+      kb_point_res = bx - tx;
+    end
+  end
+endfunction
+
+function kb_res_ovf;
+  input [SLV_KB_RES_W-1:0] res;
+  begin
+    kb_res_ovf = ~(&res[SLV_KB_RES_W-1:SLV_KB_SQ_IN_W-1]) & (|res[SLV_KB_RES_W-1:SLV_KB_SQ_IN_W-1]);
+  end
+endfunction
+
+function kb_level_idle;
+  input integer level;
+  input [SLV_LAYERS_W-1:0] layers;
+  begin
+    kb_level_idle = level > 2 * layers;
+  end
+endfunction
+
+function [SLV_KB_PIDX_W-1:0] kb_first_point;
+  input [SLV_KB_POINTS-2:0] ge;
+  input [SLV_MOD_W-1:0] mod;
+  integer i;
+  integer count;
+  integer half;
+  begin
+    count = 0;
+    for (i = 0; i < SLV_KB_POINTS - 1; i = i + 1) begin
+      count = count + ge[i];
+    end
+    half = 1 << mod;
+    if (count < 8 - half) count = 8 - half;
+    if (count > 7 + half) count = 7 + half;
+    kb_first_point = count[SLV_KB_PIDX_W-1:0];
+  end
+endfunction
+
+function [SLV_KB_LEFT_W-1:0] kb_children_left;
+  input [SLV_MOD_W-1:0] mod;
+  begin
+    case (mod)
+      2'd0: kb_children_left = 4'd1;
+      2'd1: kb_children_left = 4'd3;
+      2'd2: kb_children_left = 4'd7;
+      default: kb_children_left = 4'd10;
+    endcase
+  end
+endfunction
+
+// zig-zag order around the first child, folding back at the constellation edge
+function [SLV_KB_PIDX_W-1:0] kb_child_point;
+  input [SLV_KB_PIDX_W-1:0] p0;
+  input up;
+  input [SLV_MOD_W-1:0] mod;
+  input integer m;
+  integer half;
+  integer ahead;
+  integer behind;
+  integer n1;
+  integer k;
+  integer pos;
+  reg forward;
+  begin
+    half = 1 << mod;
+    ahead = up ? 7 + half - p0 : p0 - 8 + half;
+    behind = up ? p0 - 8 + half : 7 + half - p0;
+    n1 = (ahead < behind) ? ahead : behind;
+    if (m <= 2 * n1) begin
+      k = (m + 1) / 2;
+      forward = (m % 2) == 1;
+    end else begin
+      k = m - n1;
+      forward = ahead > behind;
+    end
+    pos = (forward == up) ? p0 + k : p0 - k;
+    kb_child_point = pos[SLV_KB_PIDX_W-1:0];
+  end
+endfunction
+
+function [SLV_PAM_W-1:0] kb_point_sym;
+  input [SLV_KB_PIDX_W-1:0] p;
+  begin
+    kb_point_sym = {~p[SLV_KB_PIDX_W-1], p[SLV_KB_PIDX_W-2:0], 1'b1};
+  end
+endfunction
+
+function [SLV_KB_INC_W-1:0] kb_square_inc;
+  input [SLV_KB_SQ_IN_W-1:0] r16;
+  input ovf;
+  reg signed [SLV_KB_SQ_IN_W-1:0] rs;
+  reg signed [2*SLV_KB_SQ_IN_W-1:0] sq;
+  begin
+    rs = r16;
+    sq = rs * rs;
+    kb_square_inc = ovf ? {SLV_KB_INC_W{1'b1}} : sq[2*SLV_KB_SQ_IN_W-2:6];
+  end
+endfunction
+
+function [SLV_PED_W-1:0] kb_ped_add;
+  input [SLV_PED_W-1:0] ped;
+  input [SLV_KB_INC_W-1:0] inc;
+  reg [SLV_KB_INC_W:0] sum;
+  begin
+    sum = {2'b00, ped} + {1'b0, inc};
+    kb_ped_add = (sum > {2'b00, SLV_KB_PED_MAX}) ? SLV_KB_PED_MAX : sum[SLV_PED_W-1:0];
+  end
+endfunction
+
+function [SLV_KB_C_W-1:0] kb_sub_sym;
+  input [SLV_KB_C_W-1:0] base;
+  input [SLV_PAM_W-1:0] sym;
+  input [SLV_KB_TAB_FLAT_W-1:0] tab;
+  reg [SLV_PAM_W-1:0] mag;
+  reg [SLV_KB_C_W-1:0] val;
+  begin
+    mag = sym[SLV_PAM_W-1] ? -sym : sym;
+    val = {{(SLV_KB_C_W - SLV_KB_TAB_W) {tab[mag[3:0]*SLV_KB_TAB_W+SLV_KB_TAB_W-1]}}, tab[mag[3:0]*SLV_KB_TAB_W+:SLV_KB_TAB_W]};
+    kb_sub_sym = sym[SLV_PAM_W-1] ? base + val : base - val;
+  end
+endfunction
+
+function [SLV_KB_C_W-1:0] kb_sub_mul;
+  input [SLV_KB_C_W-1:0] base;
+  input [SLV_R_W-1:0] rval;
+  input [SLV_PAM_W-1:0] sym;
+  reg signed [SLV_R_W-1:0] rs;
+  reg signed [SLV_PAM_W-1:0] ss;
+  reg signed [SLV_KB_C_W-1:0] prod;
+  begin
+    rs = rval;
+    ss = sym;
+    prod = rs * ss;
+    kb_sub_mul = base - prod;
+  end
+endfunction
+
+function kb_pam_bit;
+  input [SLV_PAM_W-1:0] sym;
+  input [SLV_MOD_W-1:0] mod;
+  input integer t;
+  integer u;
+  integer half;
+  integer i;
+  reg bit_value;
+  begin
+    u = sym[SLV_PAM_W-1] ? 32 - sym : sym;
+    half = 1 << mod;
+    bit_value = sym[SLV_PAM_W-1];
+    for (i = 0; i < SLV_KB_FLIP_BITS - 1; i = i + 1) begin
+      if (i < t) begin
+        bit_value = u > half;
+        u = (u > half) ? u - half : half - u;
+        half = half >> 1;
+      end
+    end
+    kb_pam_bit = bit_value;
+  end
+endfunction
+
+function [SLV_PATH_W-1:0] kb_path_set;
+  input [SLV_PATH_W-1:0] path;
+  input [SLV_PAM_W-1:0] sym;
+  input integer col;
+  begin
+    kb_path_set = path;
+    kb_path_set[col*SLV_PAM_W+:SLV_PAM_W] = sym;
+  end
+endfunction

@@ -1,0 +1,282 @@
+import random
+from pathlib import Path
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+
+from common import slv_runner
+from model import kbest_model
+
+SEED_KBEST_RANDOM = 5101
+SEED_KBEST_ZERO_DIAG = 5102
+SEED_KBEST_SIM = 5104
+
+CLK_PERIOD_PS = 2714
+KB_LAT = 94
+ROOT_HANDOFF = 6
+PAIR_LEVEL_LAT = 8
+LEVEL_LAT = 13
+VEC_PERIOD = 10
+WINDOW_SLOTS = 20
+
+R_W, R_FRAC = 16, 7
+Z_W, Z_FRAC = 18, 7
+PAM_W, PED_W = 5, 24
+
+# the review case: R = I, 16-QAM, levels 8..4 receive 1.0 and levels 3..1 receive 4.2
+REVIEW_Z = [538, 538, 538, 128, 128, 128, 128, 128]
+REVIEW_LEVEL = 4
+
+RTL_LANE = slv_runner.RTL / "lane"
+RTL_CHK = slv_runner.RTL / "checkers"
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def clip(value, width):
+    return max(-(1 << (width - 1)), min((1 << (width - 1)) - 1, int(value)))
+
+
+def random_channel(rng, layers, mod, snr_db):
+    """Quantized R (8x8 codes) and z (8 codes) from a Rayleigh channel through numpy's QR."""
+    q = 2 << mod
+    h = (rng.standard_normal((4, layers)) + 1j * rng.standard_normal((4, layers))) / np.sqrt(2)
+    hr = np.zeros((8, 2 * layers))
+    for p in range(layers):
+        hr[:, 2 * p] = np.concatenate([h[:, p].real, h[:, p].imag])
+        hr[:, 2 * p + 1] = np.concatenate([-h[:, p].imag, h[:, p].real])
+    a = rng.choice(np.arange(-(q - 1), q, 2), size=2 * layers)
+    energy = (q * q - 1) / 3.0
+    sigma = np.sqrt(energy / 10 ** (snr_db / 10.0))
+    y = hr @ a + sigma * rng.standard_normal(8)
+    qm, rm = np.linalg.qr(hr)
+    z = qm.T @ y
+    sign = np.sign(np.diag(rm))
+    sign[sign == 0] = 1
+    rm = rm * sign[:, None]
+    z = z * sign
+    r = [[0] * 8 for _ in range(8)]
+    zc = [int(rng.integers(-2000, 2000)) for _ in range(8)]
+    for i in range(2 * layers):
+        zc[i] = clip(round(z[i] * (1 << Z_FRAC)), Z_W)
+        for j in range(i, 2 * layers):
+            r[i][j] = clip(round(rm[i][j] * (1 << R_FRAC)), R_W)
+    return r, zc
+
+
+def pack_r(r):
+    value = 0
+    for i in range(8):
+        for j in range(8):
+            value |= (r[i][j] & 0xFFFF) << ((i * 8 + j) * R_W)
+    return value
+
+
+def pack_z(z):
+    value = 0
+    for i in range(8):
+        value |= (z[i] & ((1 << Z_W) - 1)) << (i * Z_W)
+    return value
+
+
+async def reset(dut):
+    dut.kb_in_valid.value = 0
+    dut.kb_in_first.value = 0
+    dut.kb_in_r.value = 0
+    dut.kb_in_z.value = 0
+    dut.kb_in_layers.value = 4
+    dut.kb_in_mod.value = 0
+    dut.rst_n.value = 0
+    cocotb.start_soon(Clock(dut.clk, CLK_PERIOD_PS, "ps").start())
+    await ClockCycles(dut.clk, 3)
+    dut.rst_n.value = 1
+    await ClockCycles(dut.clk, 2)
+
+
+def tile_schedule(tiles, gap=0):
+    """Vectors of each tile 10 cycles apart, tiles back to back plus `gap` cycles."""
+    schedule = []
+    cycle = 0
+    for r, zs, layers, mod in tiles:
+        for v, z in enumerate(zs):
+            schedule.append((cycle, v == 0, r, z, layers, mod))
+            cycle += VEC_PERIOD
+        cycle += gap
+    return schedule
+
+
+async def drive(dut, schedule):
+    by_cycle = {item[0]: item for item in schedule}
+    last = max(by_cycle)
+    for cycle in range(last + 1):
+        await FallingEdge(dut.clk)
+        item = by_cycle.get(cycle)
+        if item is None:
+            dut.kb_in_valid.value = 0
+            dut.kb_in_first.value = 0
+            continue
+        _, first, r, z, layers, mod = item
+        dut.kb_in_valid.value = 1
+        dut.kb_in_first.value = int(first)
+        dut.kb_in_r.value = pack_r(r) if first else 0
+        dut.kb_in_z.value = pack_z(z)
+        dut.kb_in_layers.value = layers
+        dut.kb_in_mod.value = mod
+    await FallingEdge(dut.clk)
+    dut.kb_in_valid.value = 0
+    dut.kb_in_first.value = 0
+
+
+def read_slot(dut, lane):
+    if not (int(dut.kb_cand_valid.value) >> lane) & 1:
+        return None
+    path_bits = int(dut.kb_cand_path.value) >> (lane * 8 * PAM_W)
+    path = [signed(path_bits >> (j * PAM_W), PAM_W) for j in range(8)]
+    ped = (int(dut.kb_cand_ped.value) >> (lane * PED_W)) & ((1 << PED_W) - 1)
+    return (path, ped)
+
+
+async def collect(dut, count, timeout):
+    """Start cycles relative to the first rising edge and the 20 slots of each window."""
+    windows = []
+    starts = []
+    inputs = []
+    cycle = 0
+    while len(windows) < count and cycle < timeout:
+        await RisingEdge(dut.clk)
+        if int(dut.kb_in_valid.value):
+            inputs.append(cycle)
+        if int(dut.kb_cand_start.value):
+            starts.append(cycle)
+            windows.append([])
+        for w in windows:
+            if len(w) < WINDOW_SLOTS:
+                w.extend([read_slot(dut, 0), read_slot(dut, 1)])
+        cycle += 1
+    while windows and len(windows[-1]) < WINDOW_SLOTS:
+        await RisingEdge(dut.clk)
+        windows[-1].extend([read_slot(dut, 0), read_slot(dut, 1)])
+    return inputs, starts, windows
+
+
+def describe(slot):
+    return "invalid" if slot is None else f"{slot[0]} ped {slot[1]}"
+
+
+async def run_vectors(dut, tiles, gap=0):
+    schedule = tile_schedule(tiles, gap)
+    expected = [kbest_model.kbest_vector(r, z, layers, mod) for _, _, r, z, layers, mod in schedule]
+    cocotb.start_soon(drive(dut, schedule))
+    inputs, starts, windows = await collect(dut, len(schedule), schedule[-1][0] + KB_LAT + 40)
+    assert len(windows) == len(schedule), f"{len(windows)} windows for {len(schedule)} vectors"
+    assert [s - i for s, i in zip(starts, inputs)] == [KB_LAT] * len(schedule)
+    errors = 0
+    for v, (got, exp) in enumerate(zip(windows, expected)):
+        for slot in range(WINDOW_SLOTS):
+            if got[slot] != exp[slot]:
+                errors += 1
+                if errors < 12:
+                    _, _, _, _, layers, mod = schedule[v]
+                    dut._log.error(f"vector {v} layers {layers} mod {mod} slot {slot}: "
+                                   f"rtl {describe(got[slot])} model {describe(exp[slot])}")
+    assert errors == 0, f"{errors} slot mismatches"
+    return windows, expected
+
+
+@cocotb.test()
+async def random_full_rate(dut):
+    """Every layer count and modulation, vectors every 10 cycles, tiles back to back."""
+    await reset(dut)
+    rng = np.random.default_rng(SEED_KBEST_RANDOM)
+    tiles = []
+    for layers in range(1, 5):
+        for mod in range(4):
+            for _ in range(2):
+                r, _ = random_channel(rng, layers, mod, 20.0)
+                zs = []
+                for _ in range(4):
+                    _, z = random_channel(rng, layers, mod, float(rng.uniform(5.0, 30.0)))
+                    zs.append(z)
+                tiles.append((r, zs, layers, mod))
+    await run_vectors(dut, tiles)
+
+
+@cocotb.test()
+async def review_case_completion(dut):
+    """Discarded path completed to full length before it meets the best path."""
+    await reset(dut)
+    eye = [[128 if i == j else 0 for j in range(8)] for i in range(8)]
+    windows, _ = await run_vectors(dut, [(eye, [REVIEW_Z] * 4, 4, 1)])
+    best = windows[0][0]
+    completed = windows[0][2 * (REVIEW_LEVEL - 2) + 1]
+    assert best is not None and completed is not None
+    assert abs(best[1] / 256 - 4.32) < 0.05
+    assert abs(completed[1] / 256 - 8.32) < 0.05
+    assert completed[1] > best[1]
+    # the same path before completion would have ranked ahead of the best path
+    assert 4.0 * 256 < best[1]
+
+
+@cocotb.test()
+async def zero_diagonal(dut):
+    """Channels with zero diagonal elements and zero columns, gaps between tiles."""
+    await reset(dut)
+    rng = np.random.default_rng(SEED_KBEST_ZERO_DIAG)
+    tiles = []
+    for layers in range(1, 5):
+        for mod in range(4):
+            r, _ = random_channel(rng, layers, mod, 15.0)
+            for col in rng.choice(2 * layers, size=min(2, 2 * layers), replace=False):
+                r[col][col] = 0
+                if rng.integers(2):
+                    for i in range(col + 1):
+                        r[i][col] = 0
+            zs = [random_channel(rng, layers, mod, 10.0)[1] for _ in range(4)]
+            tiles.append((r, zs, layers, mod))
+    await run_vectors(dut, tiles, gap=int(rng.integers(0, 9)))
+
+
+@cocotb.test()
+async def level_latency(dut):
+    """Per-level schedule measured on the hand-off of the first survivor of each level."""
+    await reset(dut)
+    rng = np.random.default_rng(SEED_KBEST_RANDOM + 1)
+    r, z = random_channel(rng, 4, 3, 20.0)
+    probes = {8: dut.u_root.rt_pop_valid}
+    for level in range(1, 8):
+        probes[level] = dut.g_level[level].u_level.lv_pop_valid
+    first = {}
+    cocotb.start_soon(drive(dut, tile_schedule([(r, [z], 4, 3)])))
+    start = None
+    for cycle in range(KB_LAT + 5):
+        await RisingEdge(dut.clk)
+        if int(dut.kb_in_valid.value) and start is None:
+            start = cycle
+        for level, probe in probes.items():
+            if level not in first and int(probe.value) != 0:
+                first[level] = cycle
+        if int(dut.kb_cand_start.value):
+            first[0] = cycle
+    assert start is not None
+    rel = {level: c - start for level, c in first.items()}
+    dut._log.info(f"first hand-off per level: {dict(sorted(rel.items(), reverse=True))}")
+    assert rel[8] == ROOT_HANDOFF
+    assert rel[7] - rel[8] == PAIR_LEVEL_LAT
+    for level in range(6, 0, -1):
+        assert rel[level] - rel[level + 1] == LEVEL_LAT
+    assert rel[0] == KB_LAT
+
+
+def test_kbest():
+    sources = [RTL_LANE / name for name in (
+        "slv_kbest.v", "slv_kbest_root.v", "slv_kbest_level.v", "slv_kbest_pe2.v", "slv_kbest_compl.v",
+        "slv_kbest_const.v", "slv_ped_sort.v")]
+    checkers = [RTL_CHK / "slv_kbest_chk.sv", RTL_CHK / "slv_ped_sort_chk.sv"]
+    slv_runner.run("kbest", "slv_kbest", "test_kbest", Path(__file__).parent, sources, SEED_KBEST_SIM,
+                   extra_sources=checkers,
+                   testcase=["random_full_rate", "review_case_completion", "zero_diagonal", "level_latency"])

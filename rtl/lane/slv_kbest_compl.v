@@ -1,0 +1,198 @@
+module slv_kbest_compl (
+    clk,
+    rst_n,
+    cp_valid,
+    cp_tpar,
+    cp_b,
+    cp_ped,
+    cp_path,
+    cp_c,
+    cp_cst_r,
+    cp_cst_dt,
+    cp_cst_layers,
+    cp_cst_mod,
+    co_valid,
+    co_ped,
+    co_b,
+    co_path,
+    co_c
+);
+
+  parameter COL = 6;
+
+  `include "slv_params.vh"
+  `include "slv_kbest.vh"
+
+  localparam LEVEL = COL + 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire cp_valid;
+  input wire cp_tpar;
+  input wire [SLV_KB_C_W-1:0] cp_b;
+  input wire [SLV_PED_W-1:0] cp_ped;
+  input wire [SLV_PATH_W-1:0] cp_path;
+  input wire [SLV_KB_C_FLAT_W-1:0] cp_c;
+  input wire [2*SLV_R_FLAT_W-1:0] cp_cst_r;
+  input wire [2*SLV_KB_TAB_FLAT_W-1:0] cp_cst_dt;
+  input wire [2*SLV_LAYERS_W-1:0] cp_cst_layers;
+  input wire [2*SLV_MOD_W-1:0] cp_cst_mod;
+  output wire co_valid;
+  output wire [SLV_PED_W-1:0] co_ped;
+  output wire [SLV_KB_C_W-1:0] co_b;
+  output wire [SLV_PATH_W-1:0] co_path;
+  output wire [SLV_KB_C_FLAT_W-1:0] co_c;
+
+  // s1: thresholds and residuals of every point
+  wire [SLV_KB_TAB_FLAT_W-1:0] cp_dt;
+  wire [SLV_KB_POINTS-2:0] cp_ge;
+  wire [SLV_KB_POINTS*SLV_KB_SQ_IN_W-1:0] cp_r16;
+  wire [SLV_KB_POINTS-1:0] cp_ovf;
+
+  assign cp_dt = cp_cst_dt[cp_tpar*SLV_KB_TAB_FLAT_W+:SLV_KB_TAB_FLAT_W];
+
+  genvar p;
+  generate
+    for (p = 1; p < SLV_KB_POINTS; p = p + 1) begin : g_thr
+      assign cp_ge[p-1] = kb_ge_thr(cp_b, cp_dt, p);
+    end
+    for (p = 0; p < SLV_KB_POINTS; p = p + 1) begin : g_res
+      wire [SLV_KB_RES_W-1:0] cp_res;
+      assign cp_res = kb_point_res(cp_b, cp_dt, p);
+      assign cp_r16[p*SLV_KB_SQ_IN_W+:SLV_KB_SQ_IN_W] = cp_res[SLV_KB_SQ_IN_W-1:0];
+      assign cp_ovf[p] = kb_res_ovf(cp_res);
+    end
+  endgenerate
+
+  reg cp_valid_s1;
+  reg cp_tpar_s1;
+  reg [SLV_PED_W-1:0] cp_ped_s1;
+  reg [SLV_KB_POINTS-2:0] cp_ge_s1;
+  reg [SLV_KB_POINTS*SLV_KB_SQ_IN_W-1:0] cp_r16_s1;
+  reg [SLV_KB_POINTS-1:0] cp_ovf_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cp_valid_s1 <= 1'b0;
+    end else begin
+      cp_valid_s1 <= cp_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    cp_tpar_s1 <= cp_tpar;
+    cp_ped_s1  <= cp_ped;
+    cp_ge_s1   <= cp_ge;
+    cp_r16_s1  <= cp_r16;
+    cp_ovf_s1  <= cp_ovf;
+  end
+
+  // s2: first child and its residual
+  wire [SLV_MOD_W-1:0] cp_mod_s1;
+  wire [SLV_LAYERS_W-1:0] cp_layers_s1;
+  wire cp_idle_s1;
+  wire [SLV_KB_PIDX_W-1:0] cp_p0_s1;
+
+  assign cp_mod_s1 = cp_cst_mod[cp_tpar_s1*SLV_MOD_W+:SLV_MOD_W];
+  assign cp_layers_s1 = cp_cst_layers[cp_tpar_s1*SLV_LAYERS_W+:SLV_LAYERS_W];
+  assign cp_idle_s1 = kb_level_idle(LEVEL, cp_layers_s1);
+  assign cp_p0_s1 = kb_first_point(cp_ge_s1, cp_mod_s1);
+
+  reg cp_valid_s2;
+  reg cp_tpar_s2;
+  reg [SLV_PED_W-1:0] cp_ped_s2;
+  reg cp_idle_s2;
+  reg [SLV_PAM_W-1:0] cp_sym_s2;
+  reg [SLV_KB_SQ_IN_W-1:0] cp_r16_s2;
+  reg cp_ovf_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cp_valid_s2 <= 1'b0;
+    end else begin
+      cp_valid_s2 <= cp_valid_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    cp_tpar_s2 <= cp_tpar_s1;
+    cp_ped_s2  <= cp_ped_s1;
+    cp_idle_s2 <= cp_idle_s1;
+    cp_sym_s2  <= cp_idle_s1 ? {SLV_PAM_W{1'b0}} : kb_point_sym(cp_p0_s1);
+    cp_r16_s2  <= cp_r16_s1[cp_p0_s1*SLV_KB_SQ_IN_W+:SLV_KB_SQ_IN_W];
+    cp_ovf_s2  <= cp_ovf_s1[cp_p0_s1];
+  end
+
+  // s3: square, and the new symbol's interference on the rows below
+  wire [SLV_R_FLAT_W-1:0] cp_r_s2;
+  wire [SLV_KB_C_FLAT_W-1:0] cp_c_next;
+
+  assign cp_r_s2 = cp_cst_r[cp_tpar_s2*SLV_R_FLAT_W+:SLV_R_FLAT_W];
+
+  genvar i;
+  generate
+    for (i = 0; i < SLV_REAL_LEVELS; i = i + 1) begin : g_row
+      if (i < COL) begin : g_upd
+        assign cp_c_next[i*SLV_KB_C_W+:SLV_KB_C_W] = kb_sub_mul(
+            cp_c[i*SLV_KB_C_W+:SLV_KB_C_W], cp_r_s2[(i*8+COL)*SLV_R_W+:SLV_R_W], cp_sym_s2
+        );
+      end else begin : g_keep
+        assign cp_c_next[i*SLV_KB_C_W+:SLV_KB_C_W] = cp_c[i*SLV_KB_C_W+:SLV_KB_C_W];
+      end
+    end
+  endgenerate
+
+  reg cp_valid_s3;
+  reg [SLV_PED_W-1:0] cp_ped_s3;
+  reg [SLV_KB_INC_W-1:0] cp_inc_s3;
+  reg [SLV_PATH_W-1:0] cp_path_s3;
+  reg [SLV_KB_C_FLAT_W-1:0] cp_c_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cp_valid_s3 <= 1'b0;
+    end else begin
+      cp_valid_s3 <= cp_valid_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    cp_ped_s3 <= cp_ped_s2;
+    cp_inc_s3 <= cp_idle_s2 ? {SLV_KB_INC_W{1'b0}} : kb_square_inc(cp_r16_s2, cp_ovf_s2);
+    cp_path_s3 <= kb_path_set(cp_path, cp_sym_s2, COL);
+    cp_c_s3 <= cp_c_next;
+  end
+
+  // s4: full distance
+  reg cp_valid_s4;
+  reg [SLV_PED_W-1:0] cp_ped_s4;
+  reg [SLV_PATH_W-1:0] cp_path_s4;
+  reg [SLV_KB_C_FLAT_W-1:0] cp_c_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cp_valid_s4 <= 1'b0;
+    end else begin
+      cp_valid_s4 <= cp_valid_s3;
+    end
+  end
+
+  always @(posedge clk) begin
+    cp_ped_s4 <= kb_ped_add(cp_ped_s3, cp_inc_s3);
+    cp_path_s4 <= cp_path_s3;
+    cp_c_s4 <= cp_c_s3;
+  end
+
+  assign co_valid = cp_valid_s4;
+  assign co_ped = cp_ped_s4;
+  assign co_path = cp_path_s4;
+  assign co_c = cp_c_s4;
+  generate
+    if (COL > 0) begin : g_next_b
+      assign co_b = cp_c_s4[(COL-1)*SLV_KB_C_W+:SLV_KB_C_W];
+    end else begin : g_no_next_b
+      assign co_b = {SLV_KB_C_W{1'b0}};
+    end
+  endgenerate
+
+endmodule

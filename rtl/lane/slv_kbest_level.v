@@ -1,0 +1,433 @@
+module slv_kbest_level (
+    clk,
+    rst_n,
+    lv_tl,
+    lv_up_r,
+    lv_up_layers,
+    lv_up_mod,
+    lv_in_valid,
+    lv_in_ped,
+    lv_in_b,
+    lv_in_path,
+    lv_in_c,
+    lv_pop_valid,
+    lv_pop_ped,
+    lv_pop_b,
+    lv_dsc_valid,
+    lv_dsc_ped,
+    lv_dsc_b,
+    lv_sel_valid,
+    lv_sel_ped,
+    lv_sel_path,
+    lv_upd_path,
+    lv_upd_c,
+    lv_dupd_path,
+    lv_dupd_c,
+    lv_head_syms,
+    lv_head_keys,
+    lv_head_left,
+    lv_head_path,
+    lv_cst_r,
+    lv_cst_dt,
+    lv_cst_layers,
+    lv_cst_mod
+);
+
+  parameter LEVEL = 6;
+  parameter LANES = 1;
+
+  `include "slv_params.vh"
+  `include "slv_kbest.vh"
+
+  localparam COL = LEVEL - 1;
+  localparam ARRIVALS = SLV_K / LANES;
+  localparam POP_T = ARRIVALS + 5;
+  localparam DSC_T = POP_T + SLV_K;
+  localparam SLOTS = SLV_K;
+  localparam [SLV_KB_TAG_W-1:0] LANES_TAG = LANES;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [SLV_KB_SLICE*SLV_KB_TL_FIELDS-1:0] lv_tl;
+  input wire [2*SLV_R_FLAT_W-1:0] lv_up_r;
+  input wire [2*SLV_LAYERS_W-1:0] lv_up_layers;
+  input wire [2*SLV_MOD_W-1:0] lv_up_mod;
+  input wire [LANES-1:0] lv_in_valid;
+  input wire [LANES*SLV_PED_W-1:0] lv_in_ped;
+  input wire [LANES*SLV_KB_C_W-1:0] lv_in_b;
+  input wire [LANES*SLV_PATH_W-1:0] lv_in_path;
+  input wire [LANES*SLV_KB_C_FLAT_W-1:0] lv_in_c;
+  output wire lv_pop_valid;
+  output wire [SLV_PED_W-1:0] lv_pop_ped;
+  output wire [SLV_KB_C_W-1:0] lv_pop_b;
+  output wire lv_dsc_valid;
+  output wire [SLV_PED_W-1:0] lv_dsc_ped;
+  output wire [SLV_KB_C_W-1:0] lv_dsc_b;
+  output wire lv_sel_valid;
+  output wire [SLV_PED_W-1:0] lv_sel_ped;
+  output wire [SLV_PATH_W-1:0] lv_sel_path;
+  output wire [SLV_PATH_W-1:0] lv_upd_path;
+  output wire [SLV_KB_C_FLAT_W-1:0] lv_upd_c;
+  output wire [SLV_PATH_W-1:0] lv_dupd_path;
+  output wire [SLV_KB_C_FLAT_W-1:0] lv_dupd_c;
+  output wire [SLV_KB_SYMS_W-1:0] lv_head_syms;
+  output wire [SLV_KB_KEYS_W-1:0] lv_head_keys;
+  output wire [SLV_KB_LEFT_W-1:0] lv_head_left;
+  output wire [SLV_PATH_W-1:0] lv_head_path;
+  output wire [2*SLV_R_FLAT_W-1:0] lv_cst_r;
+  output wire [2*SLV_KB_TAB_FLAT_W-1:0] lv_cst_dt;
+  output wire [2*SLV_LAYERS_W-1:0] lv_cst_layers;
+  output wire [2*SLV_MOD_W-1:0] lv_cst_mod;
+
+  // schedule taps
+  wire [SLV_KB_SLICE-1:0] lv_tl_vld;
+  wire [SLV_KB_SLICE-1:0] lv_tl_first;
+  wire [SLV_KB_SLICE-1:0] lv_tl_bank;
+  wire [SLV_KB_SLICE-1:0] lv_tl_tpar;
+
+  genvar t;
+  generate
+    for (t = 0; t < SLV_KB_SLICE; t = t + 1) begin : g_tap
+      assign lv_tl_vld[t]   = lv_tl[t*SLV_KB_TL_FIELDS];
+      assign lv_tl_first[t] = lv_tl[t*SLV_KB_TL_FIELDS+1];
+      assign lv_tl_bank[t]  = lv_tl[t*SLV_KB_TL_FIELDS+2];
+      assign lv_tl_tpar[t]  = lv_tl[t*SLV_KB_TL_FIELDS+3];
+    end
+  endgenerate
+
+  // tile constants
+  wire [2*SLV_KB_TAB_FLAT_W-1:0] lv_cst_rt;
+
+  slv_kbest_const #(
+      .COL(COL)
+  ) u_const (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .kc_load     (lv_tl_vld[0] & lv_tl_first[0]),
+      .kc_load_par (lv_tl_tpar[0]),
+      .kc_in_r     (lv_up_r[lv_tl_tpar[0]*SLV_R_FLAT_W+:SLV_R_FLAT_W]),
+      .kc_in_layers(lv_up_layers[lv_tl_tpar[0]*SLV_LAYERS_W+:SLV_LAYERS_W]),
+      .kc_in_mod   (lv_up_mod[lv_tl_tpar[0]*SLV_MOD_W+:SLV_MOD_W]),
+      .kc_tab_load (lv_tl_vld[1] & lv_tl_first[1]),
+      .kc_tab_par  (lv_tl_tpar[1]),
+      .kc_r        (lv_cst_r),
+      .kc_dt       (lv_cst_dt),
+      .kc_rt       (lv_cst_rt),
+      .kc_layers   (lv_cst_layers),
+      .kc_mod      (lv_cst_mod)
+  );
+
+  // arrival and pop phases
+  reg lv_arr_on;
+  reg [SLV_KB_TAG_W-1:0] lv_arr_idx;
+  reg lv_arr_bank;
+  reg lv_arr_tpar;
+  reg lv_pop_on;
+  reg lv_pop_bank;
+  reg lv_pop_tpar;
+  reg lv_dsc_on;
+  reg lv_dsc_bank;
+  reg lv_dsc_tpar;
+
+  integer a;
+  always @(*) begin
+    lv_arr_on   = 1'b0;
+    lv_arr_idx  = {SLV_KB_TAG_W{1'b0}};
+    lv_arr_bank = 1'b0;
+    lv_arr_tpar = 1'b0;
+    for (a = 0; a < ARRIVALS; a = a + 1) begin
+      if (lv_tl_vld[2+a]) begin
+        lv_arr_on   = 1'b1;
+        lv_arr_idx  = a[SLV_KB_TAG_W-1:0];
+        lv_arr_bank = lv_tl_bank[2+a];
+        lv_arr_tpar = lv_tl_tpar[2+a];
+      end
+    end
+    lv_pop_on   = 1'b0;
+    lv_pop_bank = 1'b0;
+    lv_pop_tpar = 1'b0;
+    for (a = 0; a < SLV_K; a = a + 1) begin
+      if (lv_tl_vld[POP_T+a]) begin
+        lv_pop_on   = 1'b1;
+        lv_pop_bank = lv_tl_bank[POP_T+a];
+        lv_pop_tpar = lv_tl_tpar[POP_T+a];
+      end
+    end
+    lv_dsc_on   = lv_tl_vld[DSC_T];
+    lv_dsc_bank = lv_tl_bank[DSC_T];
+    lv_dsc_tpar = lv_tl_tpar[DSC_T];
+  end
+
+  // first children
+  wire [LANES-1:0] lv_po_valid;
+  wire [LANES-1:0] lv_po_start;
+  wire [LANES*SLV_KB_TAG_W-1:0] lv_po_tag;
+  wire [LANES-1:0] lv_po_bank;
+  wire [LANES*SLV_PED_W-1:0] lv_po_key0;
+  wire [LANES*SLV_KB_KEYS_W-1:0] lv_po_keys;
+  wire [LANES*SLV_KB_SYMS_W-1:0] lv_po_syms;
+  wire [LANES*SLV_KB_LEFT_W-1:0] lv_po_left;
+  wire [LANES*SLV_KB_C_W-1:0] lv_po_curb;
+  wire [LANES*SLV_KB_C_W-1:0] lv_po_nxtb;
+  reg [SLV_PATH_W-1:0] lv_arr_path_q[0:LANES-1];
+  reg [SLV_KB_C_FLAT_W-1:0] lv_arr_c_q[0:LANES-1];
+
+  genvar l;
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_lane
+      wire [SLV_KB_TAG_W-1:0] lv_tag;
+      wire [SLV_KB_C_W-1:0] lv_cprev;
+      wire lv_po_tpar;
+
+      assign lv_tag = lv_arr_idx * LANES_TAG + l;
+      if (COL > 0) begin : g_cprev
+        assign lv_cprev = lv_in_c[l*SLV_KB_C_FLAT_W+(COL-1)*SLV_KB_C_W+:SLV_KB_C_W];
+      end else begin : g_no_cprev
+        assign lv_cprev = {SLV_KB_C_W{1'b0}};
+      end
+
+      slv_kbest_pe2 #(
+          .COL(COL)
+      ) u_pe2 (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .pe_valid (lv_arr_on & lv_in_valid[l]),
+          .pe_start (lv_arr_on & (lv_arr_idx == 0) & (l == 0)),
+          .pe_tag   (lv_tag),
+          .pe_bank  (lv_arr_bank),
+          .pe_tpar  (lv_arr_tpar),
+          .pe_b     (lv_in_b[l*SLV_KB_C_W+:SLV_KB_C_W]),
+          .pe_ped   (lv_in_ped[l*SLV_PED_W+:SLV_PED_W]),
+          .pe_cprev (lv_cprev),
+          .pe_dt    (lv_cst_dt),
+          .pe_rt    (lv_cst_rt),
+          .pe_layers(lv_cst_layers),
+          .pe_mod   (lv_cst_mod),
+          .po_valid (lv_po_valid[l]),
+          .po_start (lv_po_start[l]),
+          .po_tag   (lv_po_tag[l*SLV_KB_TAG_W+:SLV_KB_TAG_W]),
+          .po_bank  (lv_po_bank[l]),
+          .po_tpar  (lv_po_tpar),
+          .po_key0  (lv_po_key0[l*SLV_PED_W+:SLV_PED_W]),
+          .po_keys  (lv_po_keys[l*SLV_KB_KEYS_W+:SLV_KB_KEYS_W]),
+          .po_syms  (lv_po_syms[l*SLV_KB_SYMS_W+:SLV_KB_SYMS_W]),
+          .po_left  (lv_po_left[l*SLV_KB_LEFT_W+:SLV_KB_LEFT_W]),
+          .po_curb  (lv_po_curb[l*SLV_KB_C_W+:SLV_KB_C_W]),
+          .po_nxtb  (lv_po_nxtb[l*SLV_KB_C_W+:SLV_KB_C_W])
+      );
+
+      // parent path and residuals follow two cycles behind the arrival
+      always @(posedge clk) begin
+        lv_arr_path_q[l] <= lv_in_path[l*SLV_PATH_W+:SLV_PATH_W];
+        lv_arr_c_q[l] <= lv_in_c[l*SLV_KB_C_FLAT_W+:SLV_KB_C_FLAT_W];
+      end
+    end
+  endgenerate
+
+  // parent slots, two banks by vector
+  reg [SLV_KB_SYMS_W-1:0] lv_slot_syms_q[0:2*SLOTS-1];
+  reg [SLV_KB_KEYS_W-1:0] lv_slot_keys_q[0:2*SLOTS-1];
+  reg [SLV_KB_LEFT_W-1:0] lv_slot_left_q[0:2*SLOTS-1];
+  reg [SLV_KB_C_W-1:0] lv_slot_curb_q[0:2*SLOTS-1];
+  reg [SLV_KB_C_W-1:0] lv_slot_nxtb_q[0:2*SLOTS-1];
+  reg [SLV_PATH_W-1:0] lv_slot_path_q[0:2*SLOTS-1];
+  reg [SLV_KB_C_FLAT_W-1:0] lv_slot_c_q[0:2*SLOTS-1];
+
+  // sorters
+  wire [1:0] lv_head_valid;
+  wire [2*SLV_PED_W-1:0] lv_head_key;
+  wire [2*SLV_KB_TAG_W-1:0] lv_head_tag;
+  wire [1:0] lv_bank_pop;
+
+  genvar b;
+  generate
+    for (b = 0; b < 2; b = b + 1) begin : g_bank
+      wire [SLV_KB_TAG_W-1:0] lv_tag;
+      wire [4:0] lv_slot;
+      wire [1:0] lv_ins_valid;
+      wire [2*SLV_PED_W-1:0] lv_ins_key;
+      wire [2*SLV_KB_TAG_W-1:0] lv_ins_tag;
+      wire [3:0] lv_count;
+
+      assign lv_tag = lv_head_tag[b*SLV_KB_TAG_W+:SLV_KB_TAG_W];
+      assign lv_slot = b * SLOTS + lv_tag;
+      assign lv_bank_pop[b] = lv_pop_on & (lv_pop_bank == b) & lv_head_valid[b];
+      assign lv_ins_valid[0] = lv_po_valid[0] & (lv_po_bank[0] == b);
+      assign lv_ins_key[0+:SLV_PED_W] = lv_po_key0[0+:SLV_PED_W];
+      assign lv_ins_tag[0+:SLV_KB_TAG_W] = lv_po_tag[0+:SLV_KB_TAG_W];
+      if (LANES > 1) begin : g_pair
+        assign lv_ins_valid[1] = lv_po_valid[1] & (lv_po_bank[1] == b);
+        assign lv_ins_key[SLV_PED_W+:SLV_PED_W] = lv_po_key0[SLV_PED_W+:SLV_PED_W];
+        assign lv_ins_tag[SLV_KB_TAG_W+:SLV_KB_TAG_W] = lv_po_tag[SLV_KB_TAG_W+:SLV_KB_TAG_W];
+      end else begin : g_single
+        assign lv_ins_valid[1] = 1'b0;
+        assign lv_ins_key[SLV_PED_W+:SLV_PED_W] = {SLV_PED_W{1'b0}};
+        assign lv_ins_tag[SLV_KB_TAG_W+:SLV_KB_TAG_W] = {SLV_KB_TAG_W{1'b0}};
+      end
+
+      slv_ped_sort u_sort (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .ps_clear     (lv_po_start[0] & (lv_po_bank[0] == b)),
+          .ps_ins_valid (lv_ins_valid),
+          .ps_ins_key   (lv_ins_key),
+          .ps_ins_tag   (lv_ins_tag),
+          .ps_pop       (lv_bank_pop[b]),
+          .ps_rep_valid (lv_slot_left_q[lv_slot] != 0),
+          .ps_rep_key   (lv_slot_keys_q[lv_slot][0+:SLV_PED_W]),
+          .ps_rep_tag   (lv_tag),
+          .ps_head_valid(lv_head_valid[b]),
+          .ps_head_key  (lv_head_key[b*SLV_PED_W+:SLV_PED_W]),
+          .ps_head_tag  (lv_head_tag[b*SLV_KB_TAG_W+:SLV_KB_TAG_W]),
+          .ps_count     (lv_count)
+      );
+    end
+  endgenerate
+
+  // survivor and discarded-path heads
+  wire [4:0] lv_pop_slot;
+  wire [4:0] lv_dsc_slot;
+  wire [SLV_PAM_W-1:0] lv_pop_sym;
+  wire [SLV_PAM_W-1:0] lv_dsc_sym;
+  wire [SLV_KB_TAB_FLAT_W-1:0] lv_pop_rt;
+
+  assign lv_pop_slot = lv_pop_bank * SLOTS + lv_head_tag[lv_pop_bank*SLV_KB_TAG_W+:SLV_KB_TAG_W];
+  assign lv_dsc_slot = lv_dsc_bank * SLOTS + lv_head_tag[lv_dsc_bank*SLV_KB_TAG_W+:SLV_KB_TAG_W];
+  assign lv_pop_valid = lv_pop_on & lv_head_valid[lv_pop_bank];
+  assign lv_pop_ped = lv_head_key[lv_pop_bank*SLV_PED_W+:SLV_PED_W];
+  assign lv_pop_b = lv_slot_curb_q[lv_pop_slot];
+  assign lv_pop_sym = lv_slot_syms_q[lv_pop_slot][0+:SLV_PAM_W];
+  assign lv_dsc_valid = lv_dsc_on & lv_head_valid[lv_dsc_bank];
+  assign lv_dsc_ped = lv_head_key[lv_dsc_bank*SLV_PED_W+:SLV_PED_W];
+  assign lv_dsc_b = lv_slot_curb_q[lv_dsc_slot];
+  assign lv_dsc_sym = lv_slot_syms_q[lv_dsc_slot][0+:SLV_PAM_W];
+  assign lv_pop_rt = lv_cst_rt[lv_pop_tpar*SLV_KB_TAB_FLAT_W+:SLV_KB_TAB_FLAT_W];
+  assign lv_head_syms = lv_slot_syms_q[lv_pop_slot];
+  assign lv_head_keys = lv_slot_keys_q[lv_pop_slot];
+  assign lv_head_left = lv_slot_left_q[lv_pop_slot];
+  assign lv_head_path = lv_slot_path_q[lv_pop_slot];
+
+  // slot writes from the first-child stage and advances on a pop
+  wire [SLV_KB_C_W-1:0] lv_pop_nxtb;
+  wire lv_any_pop;
+
+  assign lv_any_pop = |lv_bank_pop;
+  generate
+    if (COL > 0) begin : g_nxtb
+      assign lv_pop_nxtb = kb_sub_sym(
+          lv_slot_c_q[lv_pop_slot][(COL-1)*SLV_KB_C_W+:SLV_KB_C_W],
+          lv_slot_syms_q[lv_pop_slot][2*SLV_PAM_W+:SLV_PAM_W],
+          lv_pop_rt
+      );
+    end else begin : g_no_nxtb
+      assign lv_pop_nxtb = {SLV_KB_C_W{1'b0}};
+    end
+  endgenerate
+
+  integer w;
+  always @(posedge clk) begin
+    for (w = 0; w < LANES; w = w + 1) begin
+      if (lv_po_valid[w]) begin
+        lv_slot_syms_q[lv_po_bank[w]*SLOTS+lv_po_tag[w*SLV_KB_TAG_W+:SLV_KB_TAG_W]] <= lv_po_syms[w*SLV_KB_SYMS_W+:SLV_KB_SYMS_W];
+        lv_slot_keys_q[lv_po_bank[w]*SLOTS+lv_po_tag[w*SLV_KB_TAG_W+:SLV_KB_TAG_W]] <= lv_po_keys[w*SLV_KB_KEYS_W+:SLV_KB_KEYS_W];
+        lv_slot_left_q[lv_po_bank[w]*SLOTS+lv_po_tag[w*SLV_KB_TAG_W+:SLV_KB_TAG_W]] <= lv_po_left[w*SLV_KB_LEFT_W+:SLV_KB_LEFT_W];
+        lv_slot_curb_q[lv_po_bank[w]*SLOTS+lv_po_tag[w*SLV_KB_TAG_W+:SLV_KB_TAG_W]] <= lv_po_curb[w*SLV_KB_C_W+:SLV_KB_C_W];
+        lv_slot_nxtb_q[lv_po_bank[w]*SLOTS+lv_po_tag[w*SLV_KB_TAG_W+:SLV_KB_TAG_W]] <= lv_po_nxtb[w*SLV_KB_C_W+:SLV_KB_C_W];
+        lv_slot_path_q[lv_po_bank[w]*SLOTS+lv_po_tag[w*SLV_KB_TAG_W+:SLV_KB_TAG_W]] <= lv_arr_path_q[w];
+        lv_slot_c_q[lv_po_bank[w]*SLOTS+lv_po_tag[w*SLV_KB_TAG_W+:SLV_KB_TAG_W]] <= lv_arr_c_q[w];
+      end
+    end
+    if (lv_any_pop) begin
+      lv_slot_syms_q[lv_pop_slot] <= {
+        {SLV_PAM_W{1'b0}}, lv_slot_syms_q[lv_pop_slot][SLV_KB_SYMS_W-1:SLV_PAM_W]
+      };
+      lv_slot_keys_q[lv_pop_slot] <= {
+        {SLV_PED_W{1'b0}}, lv_slot_keys_q[lv_pop_slot][SLV_KB_KEYS_W-1:SLV_PED_W]
+      };
+      lv_slot_left_q[lv_pop_slot] <= lv_slot_left_q[lv_pop_slot] - 1'b1;
+      lv_slot_curb_q[lv_pop_slot] <= lv_slot_nxtb_q[lv_pop_slot];
+      lv_slot_nxtb_q[lv_pop_slot] <= lv_pop_nxtb;
+    end
+  end
+
+  // announced paths, captured at the pop
+  reg lv_sel_valid_q;
+  reg [SLV_PED_W-1:0] lv_sel_ped_q;
+  reg [SLV_PAM_W-1:0] lv_sel_sym_q;
+  reg [SLV_PATH_W-1:0] lv_sel_path_q;
+  reg [SLV_KB_C_FLAT_W-1:0] lv_sel_c_q;
+  reg lv_sel_tpar_q;
+  reg [SLV_PAM_W-1:0] lv_dsel_sym_q;
+  reg [SLV_PATH_W-1:0] lv_dsel_path_q;
+  reg [SLV_KB_C_FLAT_W-1:0] lv_dsel_c_q;
+  reg lv_dsel_tpar_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_sel_valid_q <= 1'b0;
+    end else begin
+      lv_sel_valid_q <= lv_pop_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    lv_sel_ped_q <= lv_pop_ped;
+    lv_sel_sym_q <= lv_pop_sym;
+    lv_sel_path_q <= kb_path_set(lv_slot_path_q[lv_pop_slot], lv_pop_sym, COL);
+    lv_sel_c_q <= lv_slot_c_q[lv_pop_slot];
+    lv_sel_tpar_q <= lv_pop_tpar;
+    lv_dsel_sym_q <= lv_dsc_sym;
+    lv_dsel_path_q <= kb_path_set(lv_slot_path_q[lv_dsc_slot], lv_dsc_sym, COL);
+    lv_dsel_c_q <= lv_slot_c_q[lv_dsc_slot];
+    lv_dsel_tpar_q <= lv_dsc_tpar;
+  end
+
+  assign lv_sel_valid = lv_sel_valid_q;
+  assign lv_sel_ped   = lv_sel_ped_q;
+  assign lv_sel_path  = lv_sel_path_q;
+
+  // interference of the new symbol on the rows below
+  reg [SLV_PATH_W-1:0] lv_upd_path_q;
+  reg [SLV_KB_C_FLAT_W-1:0] lv_upd_c_q;
+  reg [SLV_PATH_W-1:0] lv_dupd_path_q;
+  reg [SLV_KB_C_FLAT_W-1:0] lv_dupd_c_q;
+  wire [SLV_R_FLAT_W-1:0] lv_sel_r;
+  wire [SLV_R_FLAT_W-1:0] lv_dsel_r;
+  wire [SLV_KB_C_FLAT_W-1:0] lv_upd_c_next;
+  wire [SLV_KB_C_FLAT_W-1:0] lv_dupd_c_next;
+
+  assign lv_sel_r  = lv_cst_r[lv_sel_tpar_q*SLV_R_FLAT_W+:SLV_R_FLAT_W];
+  assign lv_dsel_r = lv_cst_r[lv_dsel_tpar_q*SLV_R_FLAT_W+:SLV_R_FLAT_W];
+
+  genvar i;
+  generate
+    for (i = 0; i < SLV_REAL_LEVELS; i = i + 1) begin : g_row
+      if (i < COL) begin : g_upd
+        assign lv_upd_c_next[i*SLV_KB_C_W+:SLV_KB_C_W] = kb_sub_mul(
+            lv_sel_c_q[i*SLV_KB_C_W+:SLV_KB_C_W], lv_sel_r[(i*8+COL)*SLV_R_W+:SLV_R_W], lv_sel_sym_q
+        );
+        assign lv_dupd_c_next[i*SLV_KB_C_W+:SLV_KB_C_W] = kb_sub_mul(
+            lv_dsel_c_q[i*SLV_KB_C_W+:SLV_KB_C_W],
+            lv_dsel_r[(i*8+COL)*SLV_R_W+:SLV_R_W],
+            lv_dsel_sym_q
+        );
+      end else begin : g_keep
+        assign lv_upd_c_next[i*SLV_KB_C_W+:SLV_KB_C_W]  = lv_sel_c_q[i*SLV_KB_C_W+:SLV_KB_C_W];
+        assign lv_dupd_c_next[i*SLV_KB_C_W+:SLV_KB_C_W] = lv_dsel_c_q[i*SLV_KB_C_W+:SLV_KB_C_W];
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    lv_upd_path_q <= lv_sel_path_q;
+    lv_upd_c_q <= lv_upd_c_next;
+    lv_dupd_path_q <= lv_dsel_path_q;
+    lv_dupd_c_q <= lv_dupd_c_next;
+  end
+
+  assign lv_upd_path = lv_upd_path_q;
+  assign lv_upd_c = lv_upd_c_q;
+  assign lv_dupd_path = lv_dupd_path_q;
+  assign lv_dupd_c = lv_dupd_c_q;
+
+endmodule
