@@ -1,3 +1,5 @@
+// included by the lane as well, which uses only the latency
+/* verilator lint_off UNUSEDPARAM */
 // cycles from lane start to R, Z and permutation valid
 localparam SLV_QR_LAT = 44;
 
@@ -9,3 +11,4 @@ localparam SLV_QR_LEVELS = 8;
 localparam SLV_QR_GAIN_FRAC = 14;
 localparam SLV_QR_GAIN_INV = 9949;
 localparam SLV_QR_SCALE_FRAC = 12;
+/* verilator lint_on UNUSEDPARAM */
