@@ -1,0 +1,366 @@
+module slv_output #(
+    parameter LLR_LAT_OVERRIDE = 0,
+    parameter FIFO_BEATS = 128,
+    parameter FIFO_AW = 7,
+    parameter SIDE_DEPTH = 16,
+    parameter SIDE_AW = 4
+) (
+    clk,
+    rst_n,
+    port_en,
+    dsp_lane_start,
+    dsp_lane_desc,
+    lane_llr_valid,
+    lane_llr,
+    m_llr_tvalid,
+    m_llr_tready,
+    m_llr_tdata,
+    m_llr_tkeep,
+    m_llr_tlast,
+    m_llr_tuser,
+    out_beat_ret,
+    out_tile_ret
+);
+
+  // shared definitions, only some of which are used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "slv_params.vh"
+  `include "slv_tile_desc.vh"
+  `include "slv_axis.vh"
+  `include "slv_latency.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire port_en;
+  input wire [SLV_NUM_LANE-1:0] dsp_lane_start;
+  input wire [SLV_TD_W-1:0] dsp_lane_desc;
+  // the schedule decides when llrs are taken, the valid flags are only checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [SLV_NUM_LANE-1:0] lane_llr_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [SLV_NUM_LANE*SLV_LLR_VEC_W-1:0] lane_llr;
+  output wire m_llr_tvalid;
+  input wire m_llr_tready;
+  output wire [SLV_AXIS_W-1:0] m_llr_tdata;
+  output wire [SLV_KEEP_W-1:0] m_llr_tkeep;
+  output wire m_llr_tlast;
+  output wire [SLV_LLR_USER_W-1:0] m_llr_tuser;
+  output wire out_beat_ret;
+  output wire out_tile_ret;
+
+  // a nonzero override shortens the lane for the formal harness
+  localparam LLR_LAT = (LLR_LAT_OVERRIDE != 0) ? LLR_LAT_OVERRIDE : SLV_LANE_LLR_LAT;
+  localparam TIME_W = 8;
+  localparam SCHED_DEPTH = SIDE_DEPTH;
+  localparam SCHED_AW = SIDE_AW;
+  localparam SLOT_W = SLV_LLR_VEC_N * SLV_LLR_W;
+  localparam BUF_W = SLV_TILE_VEC * SLOT_W;
+  localparam SRC_W = 7;
+  localparam N_W = 7;
+  localparam LLRS_W = 8;
+
+  // age of a tile, counted from its lane start, in the window step of its last beat
+  localparam integer WIN_END_AGE = LLR_LAT + (SLV_TILE_VEC - 1) * SLV_VEC_PERIOD + SLV_OUT_WR_LAT - 3;
+  localparam integer WIN_START_FULL = WIN_END_AGE + 1;
+  localparam [TIME_W-1:0] WIN_START_OFFSET = WIN_START_FULL[TIME_W-1:0];
+
+  reg [TIME_W-1:0] out_time_q;
+
+  // tile schedule queue
+  reg [SLV_LANE_W-1:0] sched_lane_q[0:SCHED_DEPTH-1];
+  reg [TIME_W-1:0] sched_start_q[0:SCHED_DEPTH-1];
+  reg [SLV_BEATS_W-1:0] sched_beats_q[0:SCHED_DEPTH-1];
+  reg [N_W-1:0] sched_n1_q[0:SCHED_DEPTH-1];
+  reg [N_W-1:0] sched_n2_q[0:SCHED_DEPTH-1];
+  reg [N_W-1:0] sched_n3_q[0:SCHED_DEPTH-1];
+  reg [LLRS_W-1:0] sched_llrs_q[0:SCHED_DEPTH-1];
+  reg [SLV_LLR_USER_W-1:0] sched_user_q[0:SCHED_DEPTH-1];
+  reg sched_eop_q[0:SCHED_DEPTH-1];
+  reg [SLV_DEADLINE_W-1:0] sched_deadline_q[0:SCHED_DEPTH-1];
+  reg [SCHED_AW:0] sched_wr_ptr_q;
+  reg [SCHED_AW:0] sched_rd_ptr_q;
+
+  wire sched_push;
+  wire [SCHED_AW-1:0] sched_wr_idx;
+  wire [SCHED_AW-1:0] sched_rd_idx;
+  wire [SLV_LANE_W-1:0] sched_push_lane;
+  wire [SLV_BEATS_W-1:0] sched_push_beats;
+  wire [LLRS_W-1:0] sched_push_llrs;
+  wire [N_W-1:0] sched_push_n1;
+  wire [3:0] sched_push_bits;
+  wire [SLV_LAYERS_W-1:0] sched_push_layers;
+  wire [SLV_LLR_USER_W-1:0] sched_push_user;
+  wire sched_head_valid;
+  wire win_go;
+
+  // window, select and mux stages
+  reg win_valid_q;
+  reg [SLV_BEATS_W-1:0] win_beat_q;
+  reg [SLV_BEATS_W-1:0] win_beats_q;
+  reg [SLV_LANE_W-1:0] win_lane_q;
+  reg [N_W-1:0] win_n1_q;
+  reg [N_W-1:0] win_n2_q;
+  reg [N_W-1:0] win_n3_q;
+  reg [LLRS_W-1:0] win_llrs_q;
+  reg [SLV_LLR_USER_W-1:0] win_user_q;
+  reg win_eop_q;
+  reg [SLV_DEADLINE_W-1:0] win_deadline_q;
+  wire win_more;
+  wire win_side_push;
+
+  reg sel_valid_q;
+  reg [SLV_LANE_W-1:0] sel_lane_q;
+  reg [SLV_LLR_PER_BEAT*SRC_W-1:0] sel_src_q;
+  reg [SLV_LLR_PER_BEAT-1:0] sel_keep_q;
+  wire [SLV_LLR_PER_BEAT*SRC_W-1:0] sel_src;
+  wire [SLV_LLR_PER_BEAT-1:0] sel_keep;
+
+  reg beat_valid_q;
+  reg [SLV_AXIS_W-1:0] beat_data_q;
+  wire [SLV_AXIS_W-1:0] beat_data;
+  reg [BUF_W-1:0] beat_buf;
+
+  wire [SLV_NUM_LANE*BUF_W-1:0] lane_buf;
+  // capture strobes are compared with the lanes' valid flags by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SLV_NUM_LANE*SLV_TILE_VEC-1:0] lane_capture;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar lane_idx;
+  genvar llr_idx;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_time_q <= {TIME_W{1'b0}};
+    end else begin
+      out_time_q <= out_time_q + 1'b1;
+    end
+  end
+
+  // per-lane vector capture
+  generate
+    for (lane_idx = 0; lane_idx < SLV_NUM_LANE; lane_idx = lane_idx + 1) begin : g_lane
+      slv_output_lane #(
+          .LLR_LAT(LLR_LAT)
+      ) u_lane (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .out_time    (out_time_q),
+          .lane_start  (dsp_lane_start[lane_idx]),
+          .lane_vmask  (dsp_lane_desc[SLV_TD_VMASK_LSB+:SLV_TILE_VEC]),
+          .lane_mod    (dsp_lane_desc[SLV_TD_MOD_LSB+:SLV_MOD_W]),
+          .lane_llr    (lane_llr[lane_idx*SLV_LLR_VEC_W+:SLV_LLR_VEC_W]),
+          .lane_capture(lane_capture[lane_idx*SLV_TILE_VEC+:SLV_TILE_VEC]),
+          .lane_buf    (lane_buf[lane_idx*BUF_W+:BUF_W])
+      );
+    end
+  endgenerate
+
+  // tile schedule queue, in lane start order
+  assign sched_push = |dsp_lane_start;
+  assign sched_push_lane = dsp_lane_start[2] ? 2'd2 : dsp_lane_start[1] ? 2'd1 : 2'd0;
+  assign sched_push_layers = dsp_lane_desc[SLV_TD_LAYERS_LSB+:SLV_LAYERS_W];
+  assign sched_push_bits = {1'b0, dsp_lane_desc[SLV_TD_MOD_LSB+:SLV_MOD_W], 1'b0} + 4'd2;
+  assign sched_push_n1 = sched_push_layers * sched_push_bits;
+  assign sched_push_user = {
+    dsp_lane_desc[SLV_TD_ERASE_LSB],
+    dsp_lane_desc[SLV_TD_TIME_LSB+:SLV_TIME_W],
+    dsp_lane_desc[SLV_TD_SYM_LSB+:SLV_SYM_W],
+    dsp_lane_desc[SLV_TD_SLOT_LSB+:SLV_SLOT_W],
+    dsp_lane_desc[SLV_TD_RNTI_LSB+:SLV_RNTI_W]
+  };
+
+  slv_tile_beats u_tile_beats (
+      .tb_vmask (dsp_lane_desc[SLV_TD_VMASK_LSB+:SLV_TILE_VEC]),
+      .tb_layers(sched_push_layers),
+      .tb_mod   (dsp_lane_desc[SLV_TD_MOD_LSB+:SLV_MOD_W]),
+      .tb_beats (sched_push_beats),
+      .tb_llrs  (sched_push_llrs)
+  );
+
+  assign sched_wr_idx = sched_wr_ptr_q[SCHED_AW-1:0];
+  assign sched_rd_idx = sched_rd_ptr_q[SCHED_AW-1:0];
+  assign sched_head_valid = sched_wr_ptr_q != sched_rd_ptr_q;
+
+  // a tile's window starts at a fixed age less its beat count, so every window ends at the same age
+  always @(posedge clk) begin
+    if (sched_push) begin
+      sched_lane_q[sched_wr_idx] <= sched_push_lane;
+      sched_start_q[sched_wr_idx] <= out_time_q + WIN_START_OFFSET
+          - {{(TIME_W - SLV_BEATS_W) {1'b0}}, sched_push_beats};
+      sched_beats_q[sched_wr_idx] <= sched_push_beats;
+      sched_n1_q[sched_wr_idx] <= sched_push_n1;
+      sched_n2_q[sched_wr_idx] <= {sched_push_n1[N_W-2:0], 1'b0};
+      sched_n3_q[sched_wr_idx] <= sched_push_n1 + {sched_push_n1[N_W-2:0], 1'b0};
+      sched_llrs_q[sched_wr_idx] <= sched_push_llrs;
+      sched_user_q[sched_wr_idx] <= sched_push_user;
+      sched_eop_q[sched_wr_idx] <= dsp_lane_desc[SLV_TD_LAST_LSB];
+      sched_deadline_q[sched_wr_idx] <= dsp_lane_desc[SLV_TD_DEADLINE_LSB+:SLV_DEADLINE_W];
+    end
+  end
+
+  assign win_go = sched_head_valid && sched_start_q[sched_rd_idx] == out_time_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_wr_ptr_q <= {(SCHED_AW + 1) {1'b0}};
+      sched_rd_ptr_q <= {(SCHED_AW + 1) {1'b0}};
+    end else begin
+      if (sched_push) begin
+        sched_wr_ptr_q <= sched_wr_ptr_q + 1'b1;
+      end
+      if (win_go) begin
+        sched_rd_ptr_q <= sched_rd_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  // window stage, one beat per cycle
+  assign win_more = win_valid_q && win_beat_q != win_beats_q - 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_valid_q <= 1'b0;
+      win_beat_q  <= {SLV_BEATS_W{1'b0}};
+    end else begin
+      if (win_go) begin
+        win_valid_q <= sched_beats_q[sched_rd_idx] != {SLV_BEATS_W{1'b0}};
+        win_beat_q  <= {SLV_BEATS_W{1'b0}};
+      end else if (win_more) begin
+        win_beat_q <= win_beat_q + 1'b1;
+      end else begin
+        win_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (win_go) begin
+      win_beats_q <= sched_beats_q[sched_rd_idx];
+      win_lane_q <= sched_lane_q[sched_rd_idx];
+      win_n1_q <= sched_n1_q[sched_rd_idx];
+      win_n2_q <= sched_n2_q[sched_rd_idx];
+      win_n3_q <= sched_n3_q[sched_rd_idx];
+      win_llrs_q <= sched_llrs_q[sched_rd_idx];
+      win_user_q <= sched_user_q[sched_rd_idx];
+      win_eop_q <= sched_eop_q[sched_rd_idx];
+      win_deadline_q <= sched_deadline_q[sched_rd_idx];
+    end
+  end
+
+  // select stage: byte k of beat j is llr 16j+k of the tile, found as rank r and offset p
+  generate
+    for (llr_idx = 0; llr_idx < SLV_LLR_PER_BEAT; llr_idx = llr_idx + 1) begin : g_select
+      wire [LLRS_W-1:0] index;
+      // an offset is below 32 once its rank is chosen
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [LLRS_W-1:0] rest1;
+      wire [LLRS_W-1:0] rest2;
+      wire [LLRS_W-1:0] rest3;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire ge1;
+      wire ge2;
+      wire ge3;
+      reg [SRC_W-1:0] src;
+
+      assign index = {1'b0, win_beat_q[2:0], llr_idx[3:0]};
+      assign {ge1, rest1} = {1'b1, index} - {1'b0, 1'b0, win_n1_q};
+      assign {ge2, rest2} = {1'b1, index} - {1'b0, 1'b0, win_n2_q};
+      assign {ge3, rest3} = {1'b1, index} - {1'b0, 1'b0, win_n3_q};
+
+      always @(*) begin
+        if (ge3) begin
+          src = {2'd3, rest3[4:0]};
+        end else if (ge2) begin
+          src = {2'd2, rest2[4:0]};
+        end else if (ge1) begin
+          src = {2'd1, rest1[4:0]};
+        end else begin
+          src = {2'd0, index[4:0]};
+        end
+      end
+
+      assign sel_src[llr_idx*SRC_W+:SRC_W] = src;
+      assign sel_keep[llr_idx] = index < win_llrs_q;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_valid_q <= 1'b0;
+    end else begin
+      sel_valid_q <= win_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (win_valid_q) begin
+      sel_lane_q <= win_lane_q;
+      sel_src_q  <= sel_src;
+      sel_keep_q <= sel_keep;
+    end
+  end
+
+  // the side queue entry is written while the first beat is formed
+  assign win_side_push = win_valid_q && win_beat_q == {SLV_BEATS_W{1'b0}};
+
+  // mux stage
+  always @(*) begin
+    case (sel_lane_q)
+      2'd1: beat_buf = lane_buf[BUF_W+:BUF_W];
+      2'd2: beat_buf = lane_buf[2*BUF_W+:BUF_W];
+      default: beat_buf = lane_buf[0+:BUF_W];
+    endcase
+  end
+
+  generate
+    for (llr_idx = 0; llr_idx < SLV_LLR_PER_BEAT; llr_idx = llr_idx + 1) begin : g_mux
+      assign beat_data[llr_idx*SLV_LLR_W+:SLV_LLR_W] = sel_keep_q[llr_idx] ?
+          beat_buf[sel_src_q[llr_idx*SRC_W+:SRC_W]*SLV_LLR_W+:SLV_LLR_W] : {SLV_LLR_W{1'b0}};
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid_q <= 1'b0;
+    end else begin
+      beat_valid_q <= sel_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sel_valid_q) begin
+      beat_data_q <= beat_data;
+    end
+  end
+
+  // fifo, side queue and llr stream
+  slv_output_port #(
+      .FIFO_BEATS(FIFO_BEATS),
+      .FIFO_AW   (FIFO_AW),
+      .SIDE_DEPTH(SIDE_DEPTH),
+      .SIDE_AW   (SIDE_AW)
+  ) u_port (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .port_en       (port_en),
+      .wr_valid      (beat_valid_q),
+      .wr_data       (beat_data_q),
+      .side_push     (win_side_push),
+      .side_user     (win_user_q),
+      .side_beats    (win_beats_q),
+      .side_last_llrs(win_llrs_q[3:0]),
+      .side_eop      (win_eop_q),
+      .side_deadline (win_deadline_q),
+      .m_llr_tvalid  (m_llr_tvalid),
+      .m_llr_tready  (m_llr_tready),
+      .m_llr_tdata   (m_llr_tdata),
+      .m_llr_tkeep   (m_llr_tkeep),
+      .m_llr_tlast   (m_llr_tlast),
+      .m_llr_tuser   (m_llr_tuser),
+      .out_beat_ret  (out_beat_ret),
+      .out_tile_ret  (out_tile_ret)
+  );
+
+endmodule
