@@ -417,7 +417,7 @@ state, and the bound checker ``rtl/checkers/slv_qr_chk.sv`` is live.
        triangular with a nonnegative diagonal, zero outside the active
        layers, and within 0.08 of the largest column norm plus 2 LSB of
        numpy.linalg.qr (signs made positive), with a mean relative error
-       below 0.012. Each |z| is within 1% plus 4 LSB of c|y|.
+       below 0.012. The norm of each z is within 1% plus 4 LSB of c times the norm of y.
    * - ``directed_tiles``
      - zero column, three equal columns, decreasing column norms for 1 to 4
        layers (fully reversed order at 4), equal norms (rotated copies of one
