@@ -109,6 +109,12 @@ class _Table:
     strobe_index: int
 
 
+COUNTER_INDEX = {"INVALID_DESC": spec.SLV_CNT_INVALID_DESC, "SLOT_SKIPPED": spec.SLV_CNT_SLOT_SKIPPED,
+                 "LATE_CHAN": spec.SLV_CNT_LATE_CHAN, "TLAST_MISSING": spec.SLV_CNT_TLAST_MISSING,
+                 "EARLY_END": spec.SLV_CNT_EARLY_END, "SYM_SEQ": spec.SLV_CNT_SYM_SEQ,
+                 "ERASED_TILE": spec.SLV_CNT_ERASED_TILE, "TILE_ISSUED": spec.SLV_CNT_TILE_ISSUED}
+
+
 def _signed16(value):
     value &= 0xFFFF
     return value - 0x10000 if value & 0x8000 else value
@@ -147,9 +153,10 @@ class TopModel:
     LLR values come from model.lane_model.lane_tile; without it the model is
     LLR-agnostic and predicts only erased tiles' values (zero).
 
-    Within one cycle the events are taken as the design sees them before the
-    edge: stream beats first, then the strobes, then APB writes, so a shadow
-    write in the slot-strobe cycle belongs to the following slot.
+    Within one cycle the stream beats are taken first, then APB writes, then
+    the strobes, so a shadow, ALLOC_COUNT or ARM write completing in the
+    slot-strobe cycle is part of the capture. A SLOT_NEXT write acts one cycle
+    after it completes.
     """
 
     def __init__(self, llr_values=True):
@@ -164,8 +171,7 @@ class TopModel:
     # state
     def _reset_state(self, epoch):
         self.epoch = epoch
-        self.counters = {name: 0 for name in ("INVALID_DESC", "SLOT_SKIPPED", "LATE_CHAN", "TLAST_MISSING",
-                                              "EARLY_END", "SYM_SEQ", "ERASED_TILE", "TILE_ISSUED")}
+        self.counters = {name: 0 for name in COUNTER_INDEX}
         self.shadow = [[0, 0, 0, 0] for _ in range(spec.SLV_NUM_ALLOC)]
         self.alloc_count = 0
         self.armed = False
@@ -219,12 +225,17 @@ class TopModel:
             self.shadow[entry][index] = merge(self.shadow[entry][index])
         elif addr == spec.SLV_REG_ALLOC_COUNT:
             self.alloc_count = merge(self.alloc_count) & ((1 << spec.SLV_ALLOC_CNT_W) - 1)
-        elif addr == spec.SLV_REG_ARM and (data & 1) and (strb & 1):
-            self.armed = True
-        elif addr == spec.SLV_REG_SLOT_NEXT and (strb & 1):
-            self.slot_next = data & 0xFF
-            if self.pending is None:
-                self.write_bank.slot = self.slot_next
+        elif addr == spec.SLV_REG_ARM and (strb & 1):
+            self.armed = bool(data & 1)
+        elif addr == spec.SLV_REG_CNT_CLEAR and (strb & 1):
+            for name, index in COUNTER_INDEX.items():
+                if (data >> index) & 1:
+                    self.counters[name] = 0
+
+    def _slot_next_write(self, data):
+        self.slot_next = data & 0xFF
+        if self.pending is None:
+            self.write_bank.slot = self.slot_next
 
     # timing controller
     def _strobe(self, strobe):
@@ -445,16 +456,19 @@ class TopModel:
         """Replay the logs and return the predicted beats in order."""
         events = []
         for low, _release, ready in resets[1:]:
-            events.append((low, 0, "reset", ready))
+            events.append((low, 9, "reset", ready))
         for beat in re_beats:
             events.append((beat.cycle, 1, "re", beat))
         for beat in ch_beats:
             events.append((beat.cycle, 2, "ch", beat))
-        for strobe in strobes:
-            events.append((strobe.cycle, 3, "strobe", strobe))
         for transfer in apb_log:
             if transfer.write and not transfer.slverr:
-                events.append((transfer.cycle, 4, "apb", transfer))
+                if transfer.addr == spec.SLV_REG_SLOT_NEXT and transfer.strb & 1:
+                    events.append((transfer.cycle + 1, 3, "slot_next", transfer))
+                else:
+                    events.append((transfer.cycle, 3, "apb", transfer))
+        for strobe in strobes:
+            events.append((strobe.cycle, 4, "strobe", strobe))
         events.sort(key=lambda event: (event[0], event[1]))
         ready_cycle = resets[0][2] if resets else 0
         for cycle, _order, kind, payload in events:
@@ -462,7 +476,7 @@ class TopModel:
                 self._reset_state(self.epoch + 1)
                 ready_cycle = payload
                 continue
-            if kind in ("re", "ch", "apb") and cycle < ready_cycle:
+            if kind in ("re", "ch", "apb", "slot_next") and cycle < ready_cycle:
                 self.violations.append(f"{kind} transfer completed in cycle {cycle}, ports ready from {ready_cycle}")
             if kind == "re":
                 self._re_beat(payload)
@@ -470,6 +484,8 @@ class TopModel:
                 self._channel_beat(payload)
             elif kind == "strobe":
                 self._strobe(payload)
+            elif kind == "slot_next":
+                self._slot_next_write(payload.data)
             else:
                 self._apb_write(payload.addr, payload.data, payload.strb)
         return self.expected_beats()

@@ -26,10 +26,19 @@ class ClockReset:
         self.in_reset = True
 
     def start(self):
+        """Start the clock low and give rst_n a falling edge before the first rising edge of clk."""
         self.dut.rst_n.value = 1
-        self.start_ps = get_sim_time("ps")
-        clock = Clock(self.dut.clk, self.period_ps, unit="ps", period_high=self.period_ps // 2)
-        clock.start(start_high=True)
+        cocotb.start_soon(self._power_on_reset())
+        high = self.period_ps // 2
+        self.start_ps = get_sim_time("ps") + self.period_ps - high
+        self.reset_low_cycle = 0
+        clock = Clock(self.dut.clk, self.period_ps, unit="ps", period_high=high)
+        clock.start(start_high=False)
+
+    async def _power_on_reset(self):
+        # the falling edge lets the asynchronous reset clear every flop before any clock edge
+        await Timer(1, "ps")
+        self.dut.rst_n.value = 0
 
     def cycle(self):
         """Index of the latest rising edge at or before now."""
@@ -48,9 +57,10 @@ class ClockReset:
     async def reset(self, low_cycles=4):
         """Pull rst_n low between edges, release it after low_cycles and return ready_cycle."""
         await FallingEdge(self.dut.clk)
-        self.dut.rst_n.value = 0
-        self.in_reset = True
-        self.reset_low_cycle = self.cycle()
+        if not self.in_reset:
+            self.dut.rst_n.value = 0
+            self.in_reset = True
+            self.reset_low_cycle = self.cycle()
         for _ in range(low_cycles):
             await FallingEdge(self.dut.clk)
         await self.release()

@@ -10,7 +10,10 @@ from common import slv_runner
 
 
 def top_sources():
-    """Sources of the simulation build of the top, from rtl/slv_sim.f."""
+    """Sources of the simulation build of the top, from rtl/slv_sim.f or the list named by SLV_TOP_SOURCES."""
+    override = os.environ.get("SLV_TOP_SOURCES")
+    if override:
+        return [Path(line.strip()) for line in Path(override).read_text().splitlines() if line.strip()]
     if not (slv_runner.RTL / "slv_sim.f").exists():
         raise FileNotFoundError("rtl/slv_sim.f is missing, the top cannot be built")
     return slv_runner.read_filelist("slv_sim.f")
@@ -54,9 +57,11 @@ def run_top(test_module, module_dir, testcase, seed, extra_env=None, build_name=
     test_dir = build_dir / "runs" / f"{test_module}.{testcase}"
     test_dir.mkdir(parents=True, exist_ok=True)
     env = {"PYTHONPATH": os.pathsep.join([str(slv_runner.REPO / "dv"), str(Path(module_dir))])}
+    if "SLV_LLR_AGNOSTIC" in os.environ:
+        env["SLV_LLR_AGNOSTIC"] = os.environ["SLV_LLR_AGNOSTIC"]
     env.update(extra_env or {})
     runner = get_runner("verilator")
-    results = runner.test(test_module=test_module, hdl_toplevel="slv_top", build_dir=build_dir,
-                          test_dir=test_dir, seed=seed, testcase=testcase,
+    results = runner.test(test_module=test_module, hdl_toplevel="slv_top", hdl_toplevel_lang="verilog",
+                          build_dir=build_dir, test_dir=test_dir, seed=seed, testcase=testcase,
                           plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"], extra_env=env)
     slv_runner.check_results(results)

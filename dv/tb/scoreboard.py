@@ -1,3 +1,6 @@
+import os
+import pickle
+
 import cocotb
 
 from model.top_model import TopModel, check_stream_invariants, compare
@@ -6,6 +9,7 @@ from model.top_model import TopModel, check_stream_invariants, compare
 class Scoreboard:
     """Runs the top model on the environment's logs and checks the LLR stream against it.
 
+    SLV_LLR_AGNOSTIC=1 in the environment leaves the LLR values out.
     check() raises AssertionError listing every disagreement: predicted against
     observed beats (TDATA where predicted, TKEEP, TLAST, TUSER and, with
     check_timing, the cycle), the stream invariants, the sink's AXI4-Stream
@@ -13,11 +17,21 @@ class Scoreboard:
     specification says they wait) and, if given, the design's counters.
     """
 
-    def __init__(self, env, llr_values=True):
+    def __init__(self, env, llr_values=None):
         self.env = env
+        if llr_values is None:
+            llr_values = os.environ.get("SLV_LLR_AGNOSTIC", "0") != "1"
         self.llr_values = llr_values
         self.model = None
         self.comparison = None
+
+    def save(self, path):
+        """Keep the monitor logs so that the model can be rerun offline on a failing case."""
+        env = self.env
+        logs = dict(apb=env.apb.log, strobes=env.timer.strobes, re=env.re.accepted, ch=env.ch.accepted,
+                    resets=env.resets, llr=env.sink.beats)
+        with open(path, "wb") as handle:
+            pickle.dump(logs, handle)
 
     def predict(self):
         env = self.env
@@ -47,5 +61,7 @@ class Scoreboard:
             cocotb.log.info("design counters %s", counters)
         for text in errors[:30]:
             cocotb.log.error("%s", text)
+        if errors:
+            self.save("scoreboard_logs.pkl")
         assert not errors, f"{len(errors)} disagreements, first: {errors[0]}"
         return self.comparison

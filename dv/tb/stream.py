@@ -66,7 +66,8 @@ class StreamSource:
         while not self.idle():
             await RisingEdge(self.dut.clk)
             if timeout_cycles is not None and self.clock.cycle() - start > timeout_cycles:
-                raise TimeoutError(f"{self.tvalid._name}: {len(self.queue)} beats not taken")
+                last = self.accepted[-1] if self.accepted else None
+                raise TimeoutError(f"{self.tvalid._name}: {len(self.queue)} beats not taken, last taken {last}")
 
     def _present(self, beat):
         self.tdata.value = beat.data

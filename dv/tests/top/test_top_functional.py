@@ -42,9 +42,10 @@ async def first_slot(env, scenario, allocs, symbols, period=None):
     await env.apb.program_slot(allocs)
     send_channels(env, scenario, allocs, slot=0)
     await env.ch.wait_idle(40000)
+    env.timer.run(env.clock.cycle() + 10, slots=1, symbol_period=period or full_band_alloc_cycles(allocs))
+    await env.timer.wait_strobe()
     for symbol in symbols:
         send_symbol(env, scenario, allocs, 0, symbol)
-    env.timer.run(env.clock.cycle() + 10, slots=1, symbol_period=period or full_band_alloc_cycles(allocs))
     await env.re.wait_idle(14 * 20000)
     await env.wait_llr_idle()
 
@@ -100,6 +101,7 @@ async def allocation_tables_and_commit(dut):
     await env.ch.wait_idle(40000)
     strobe = env.clock.cycle() + 10
     env.timer.schedule(strobe, slot=True)
+    await env.timer.wait_strobe()
     send_symbol(env, scenario, five, 0, 0)
 
     # slot 1 written mid-symbol, three entries over the old five
@@ -112,7 +114,7 @@ async def allocation_tables_and_commit(dut):
     await env.re.wait_idle(20000)
     await env.ch.wait_idle(40000)
 
-    # slot strobe 1 with a shadow write in the same cycle
+    # slot strobe 1 with a shadow write in the same cycle, which the capture includes
     strobe = env.clock.cycle() + 20
     env.timer.schedule(strobe, slot=True)
     await env.clock.wait_cycle(strobe - 3)
@@ -147,7 +149,7 @@ async def allocation_tables_and_commit(dut):
     board = await finish(env, check_timing=True)
     slots = sorted({(t.slot, t.entry.rnti) for t in board.model.tiles})
     cocotb.log.info("measured: (slot, rnti) pairs detected %s, IRQ_STATUS 0x%x, irq %d", slots, irq_status, irq)
-    assert {rnti for slot, rnti in slots if slot == 1} == {0x20, 0x21, 0x22}
+    assert {rnti for slot, rnti in slots if slot == 1} == {0x99, 0x21, 0x22}
     assert not any(slot == 2 for slot, _ in slots)
     assert (irq_status >> spec.SLV_IRQ_INVALID_DESC) & 1 and irq == 1
 
@@ -163,14 +165,15 @@ async def framing_errors(dut):
 
     # symbol 0 normal, 1 without TLAST and three stray beats, 2 with an early TLAST,
     # 3 cut by the index of 4, then 6 out of sequence
+    env.timer.run(env.clock.cycle() + 10, slots=1, symbol_period=full_band_alloc_cycles(allocs))
+    await env.timer.wait_strobe()
     send_symbol(env, scenario, allocs, 0, 0)
     send_symbol(env, scenario, allocs, 0, 1, tlast_at=None)
     env.re.send_symbol(1, length=3, tlast_at=2, first_subcarrier=0)
-    send_symbol(env, scenario, allocs, 0, 2, tlast_at=150)
+    send_symbol(env, scenario, allocs, 0, 2, length=151, tlast_at=150)
     send_symbol(env, scenario, allocs, 0, 3, length=140, tlast_at=None)
     send_symbol(env, scenario, allocs, 0, 4)
     send_symbol(env, scenario, allocs, 0, 6)
-    env.timer.run(env.clock.cycle() + 10, slots=1, symbol_period=full_band_alloc_cycles(allocs))
     await env.re.wait_idle(14 * 20000)
     await env.wait_llr_idle()
     board = await finish(env, check_timing=False)
@@ -192,6 +195,7 @@ async def missing_tlast_on_symbol_13(dut):
     # slot 0 strobes all at once, symbol 13 has no TLAST
     for symbol in range(spec.SYMBOLS_PER_SLOT):
         env.timer.schedule(env.clock.cycle() + 10 + 4 * symbol, slot=symbol == 0)
+    await env.timer.wait_strobe()
     send_symbol(env, scenario, first, 0, 0)
     send_symbol(env, scenario, first, 0, 13, tlast_at=None)
     await env.apb.program_slot(second)

@@ -231,3 +231,24 @@ def test_compare_finds_each_kind_of_fault():
         else:
             bad.pop(3)
         assert compare(expected, bad, RESETS, check_timing=True).errors, fault
+
+
+def test_writes_at_the_slot_strobe():
+    timeline = Timeline()
+    timeline.program([Allocation(7, 0, 1, layers=1)])
+    strobe = timeline.cycle + 5
+    timeline.apb.append(ApbResult(True, entry_address(spec.SLV_REG_SHADOW_BASE, 0, 0), 0x0000_0008, False, strobe))
+    timeline.apb.append(ApbResult(True, spec.SLV_REG_SLOT_NEXT, 0x40, False, strobe))
+    timeline.strobes.append(Strobe(strobe, True, STROBE_TIME))
+    timeline.cycle = strobe
+    timeline.symbol(0)
+    timeline.apb.append(ApbResult(True, spec.SLV_REG_SLOT_NEXT, 0x80, False, timeline.tick()))
+    timeline.apb.append(ApbResult(True, spec.SLV_REG_ARM, 1, False, timeline.tick()))
+    timeline.strobe(slot=True)
+    timeline.symbol(0)
+    model, _ = timeline.run()
+    assert [(t.slot, t.entry.rnti) for t in model.tiles] == [(0, 8)] * 3 + [(0x80, 8)] * 3
+
+
+def test_latency_figure_matches_the_design_statement():
+    assert spec.TILE_LATENCY == spec.SLV_TILE_LAT

@@ -32,6 +32,7 @@ async def start_slot0(env, scenario, table):
     send_channels(env, scenario, table, slot=0)
     await env.ch.wait_idle(40000)
     schedule_slot(env, env.clock.cycle() + 10)
+    await env.timer.wait_strobe()
 
 
 async def finish(env, check_timing):
