@@ -156,13 +156,20 @@ appears exactly at ``lane_start + SLV_LANE_LLR_LAT + 10v``.
 
    * - Test
      - Checks
+     - Result
    * - ``lane_random_tiles``
      - 48 Rayleigh tiles over every layer count and modulation at 5 to 30 dB,
        some erased, 24 tiles at the full rate of one per 40 cycles and then
        random gaps
+     - pass
    * - ``lane_corner_channels``
      - a zero column, a repeated column, column norms in reverse order, and a
        plain channel, for every modulation with four layers, back to back
+     - pass
 
-The test needs the QR and K-best RTL and models. It fails with the names of
-the missing files while any of them is absent.
+Both tests passed with ``SLV_QR_LAT`` = 44 and ``SLV_KB_LAT`` = 94, which
+give a lane LLR latency of 153 cycles. The bound checkers of the QR engine,
+the K-best search, the soft-output unit and the lane were compiled in. Nearly
+all of the run time is the simulator build of the whole lane, and the
+simulation itself takes about two seconds. The test fails with the names of
+the missing files while any of the lane's RTL is absent.

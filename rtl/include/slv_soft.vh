@@ -1,3 +1,5 @@
+// shared by the soft-output modules and the latency sum, each using a subset
+/* verilator lint_off UNUSEDPARAM */
 // cycles from the first cycle of a candidate window to the vector's llrs
 localparam SLV_SOFT_LAT = 15;
 
@@ -6,3 +8,4 @@ localparam SLV_SOFT_GAIN_W = 16;
 localparam SLV_SOFT_SHIFT_W = 8;
 localparam SLV_SOFT_ROUND_W = 14;
 localparam SLV_SOFT_LLR_MAX = 4095;
+/* verilator lint_on UNUSEDPARAM */

@@ -168,7 +168,7 @@ def test_lane():
     lane_dir = RTL_DIR / "lane"
     missing = [name for name in LANE_SOURCES_NEEDED if not (lane_dir / name).exists()]
     assert not missing, "lane RTL not in the repository yet: " + ", ".join(missing)
-    sources = sorted(lane_dir.glob("slv_*.v"))
+    sources = [path for path in slv_runner.read_filelist("slv_top.f") if path.parent.name == "lane"]
     checkers = [RTL_DIR / "checkers" / name for name in LANE_CHECKERS if (RTL_DIR / "checkers" / name).exists()]
     slv_runner.run("lane", "slv_lane", "test_lane", Path(__file__).parent, sources, SEED_LANE_UNIT,
                    extra_sources=checkers)
