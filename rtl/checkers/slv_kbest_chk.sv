@@ -6,8 +6,11 @@ module slv_kbest_chk (
     input wire [1:0] kb_cand_valid
 );
 
-  localparam LAT = 94;
-  localparam VEC_PERIOD = 10;
+  `include "slv_params.vh"
+  `include "slv_kbest.vh"
+
+  localparam LAT = SLV_KB_LAT;
+  localparam VEC_PERIOD = SLV_VEC_PERIOD;
 
   assert property (@(posedge clk) disable iff (!rst_n) kb_in_valid |-> ##LAT kb_cand_start);
   assert property (@(posedge clk) disable iff (!rst_n) kb_cand_start |-> $past(kb_in_valid, LAT));

@@ -1,3 +1,5 @@
+// the search modules each use a subset
+/* verilator lint_off UNUSEDPARAM */
 // cycles from a vector entering the search to the first cycle of its candidate window
 localparam SLV_KB_LAT = 94;
 
@@ -33,7 +35,10 @@ localparam SLV_KB_FLIP_BITS = 3;
 localparam SLV_KB_DISC_CYCLES = 7;
 localparam SLV_KB_COMPL_DLY = 10;
 
-// search arithmetic shared by the search modules
+/* verilator lint_on UNUSEDPARAM */
+
+// search arithmetic, compiled only into the search modules
+`ifdef SLV_KB_FUNCTIONS
 function kb_ge_thr;
   input [SLV_KB_C_W-1:0] b;
   input [SLV_KB_TAB_FLAT_W-1:0] tab;
@@ -77,9 +82,9 @@ function [SLV_KB_RES_W-1:0] kb_point_res;
 endfunction
 
 function kb_res_ovf;
-  input [SLV_KB_RES_W-1:0] res;
+  input [SLV_KB_RES_W-SLV_KB_SQ_IN_W:0] res_top;
   begin
-    kb_res_ovf = ~(&res[SLV_KB_RES_W-1:SLV_KB_SQ_IN_W-1]) & (|res[SLV_KB_RES_W-1:SLV_KB_SQ_IN_W-1]);
+    kb_res_ovf = ~(&res_top) & (|res_top);
   end
 endfunction
 
@@ -132,12 +137,17 @@ function [SLV_KB_PIDX_W-1:0] kb_child_point;
   integer behind;
   integer n1;
   integer k;
+  integer first;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the low bits of the position are kept, out-of-range children are never used
   integer pos;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg forward;
   begin
+    first = {{(32 - SLV_KB_PIDX_W) {1'b0}}, p0};
     half = 1 << mod;
-    ahead = up ? 7 + half - p0 : p0 - 8 + half;
-    behind = up ? p0 - 8 + half : 7 + half - p0;
+    ahead = up ? 7 + half - first : first - 8 + half;
+    behind = up ? first - 8 + half : 7 + half - first;
     n1 = (ahead < behind) ? ahead : behind;
     if (m <= 2 * n1) begin
       k = (m + 1) / 2;
@@ -146,7 +156,7 @@ function [SLV_KB_PIDX_W-1:0] kb_child_point;
       k = m - n1;
       forward = ahead > behind;
     end
-    pos = (forward == up) ? p0 + k : p0 - k;
+    pos = (forward == up) ? first + k : first - k;
     kb_child_point = pos[SLV_KB_PIDX_W-1:0];
   end
 endfunction
@@ -162,7 +172,10 @@ function [SLV_KB_INC_W-1:0] kb_square_inc;
   input [SLV_KB_SQ_IN_W-1:0] r16;
   input ovf;
   reg signed [SLV_KB_SQ_IN_W-1:0] rs;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the square of a 16-bit value never sets the top bit, and the truncated bits are dropped by design
   reg signed [2*SLV_KB_SQ_IN_W-1:0] sq;
+  /* verilator lint_on UNUSEDSIGNAL */
   begin
     rs = r16;
     sq = rs * rs;
@@ -184,11 +197,11 @@ function [SLV_KB_C_W-1:0] kb_sub_sym;
   input [SLV_KB_C_W-1:0] base;
   input [SLV_PAM_W-1:0] sym;
   input [SLV_KB_TAB_FLAT_W-1:0] tab;
-  reg [SLV_PAM_W-1:0] mag;
+  reg [SLV_PAM_W-2:0] mag;
   reg [SLV_KB_C_W-1:0] val;
   begin
-    mag = sym[SLV_PAM_W-1] ? -sym : sym;
-    val = {{(SLV_KB_C_W - SLV_KB_TAB_W) {tab[mag[3:0]*SLV_KB_TAB_W+SLV_KB_TAB_W-1]}}, tab[mag[3:0]*SLV_KB_TAB_W+:SLV_KB_TAB_W]};
+    mag = sym[SLV_PAM_W-1] ? ~sym[SLV_PAM_W-2:0] + 1'b1 : sym[SLV_PAM_W-2:0];
+    val = {{(SLV_KB_C_W - SLV_KB_TAB_W) {tab[mag*SLV_KB_TAB_W+SLV_KB_TAB_W-1]}}, tab[mag*SLV_KB_TAB_W+:SLV_KB_TAB_W]};
     kb_sub_sym = sym[SLV_PAM_W-1] ? base + val : base - val;
   end
 endfunction
@@ -217,7 +230,7 @@ function kb_pam_bit;
   integer i;
   reg bit_value;
   begin
-    u = sym[SLV_PAM_W-1] ? 32 - sym : sym;
+    u = sym[SLV_PAM_W-1] ? 32 - {{(32 - SLV_PAM_W) {1'b0}}, sym} : {{(32 - SLV_PAM_W) {1'b0}}, sym};
     half = 1 << mod;
     bit_value = sym[SLV_PAM_W-1];
     for (i = 0; i < SLV_KB_FLIP_BITS - 1; i = i + 1) begin
@@ -240,3 +253,4 @@ function [SLV_PATH_W-1:0] kb_path_set;
     kb_path_set[col*SLV_PAM_W+:SLV_PAM_W] = sym;
   end
 endfunction
+`endif

@@ -14,7 +14,9 @@ module slv_kbest (
 );
 
   `include "slv_params.vh"
+  `define SLV_KB_FUNCTIONS
   `include "slv_kbest.vh"
+  `undef SLV_KB_FUNCTIONS
 
   localparam TLF = SLV_KB_TL_FIELDS;
   localparam ROOT_SPAN = SLV_KB_ROOT_DISC + 1;
@@ -217,7 +219,10 @@ module slv_kbest (
       wire [SLV_KB_C_W-1:0] kb_src_b;
       wire [SLV_PATH_W-1:0] kb_src_path;
       wire [SLV_KB_C_FLAT_W-1:0] kb_src_c;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // the path from the root needs no merge
       reg [1:0] kb_src_valid_d;
+      /* verilator lint_on UNUSEDSIGNAL */
       reg kb_cp_tpar;
       wire kb_cp_valid;
       wire [SLV_PED_W-1:0] kb_cp_ped;
@@ -269,18 +274,15 @@ module slv_kbest (
         reg [SLV_KB_COMPL_DLY-1:0] kb_dl_valid;
         reg [SLV_PED_W-1:0] kb_dl_ped[0:SLV_KB_COMPL_DLY-1];
         reg [SLV_KB_C_W-1:0] kb_dl_b[0:SLV_KB_COMPL_DLY-1];
-        reg [SLV_KB_COMPL_DLY+1:0] kb_dl_dvalid;
         reg [SLV_PATH_W-1:0] kb_dl_path[0:SLV_KB_COMPL_DLY+1];
         reg [SLV_KB_C_FLAT_W-1:0] kb_dl_c[0:SLV_KB_COMPL_DLY+1];
         integer d;
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
-            kb_dl_valid  <= {SLV_KB_COMPL_DLY{1'b0}};
-            kb_dl_dvalid <= {(SLV_KB_COMPL_DLY + 2) {1'b0}};
+            kb_dl_valid <= {SLV_KB_COMPL_DLY{1'b0}};
           end else begin
-            kb_dl_valid  <= {kb_dl_valid[SLV_KB_COMPL_DLY-2:0], kb_co_valid[l+1]};
-            kb_dl_dvalid <= {kb_dl_dvalid[SLV_KB_COMPL_DLY:0], kb_co_valid[l+1]};
+            kb_dl_valid <= {kb_dl_valid[SLV_KB_COMPL_DLY-2:0], kb_co_valid[l+1]};
           end
         end
 

@@ -21,7 +21,9 @@ module slv_kbest_compl (
   parameter COL = 6;
 
   `include "slv_params.vh"
+  `define SLV_KB_FUNCTIONS
   `include "slv_kbest.vh"
+  `undef SLV_KB_FUNCTIONS
 
   localparam LEVEL = COL + 1;
 
@@ -60,7 +62,7 @@ module slv_kbest_compl (
       wire [SLV_KB_RES_W-1:0] cp_res;
       assign cp_res = kb_point_res(cp_b, cp_dt, p);
       assign cp_r16[p*SLV_KB_SQ_IN_W+:SLV_KB_SQ_IN_W] = cp_res[SLV_KB_SQ_IN_W-1:0];
-      assign cp_ovf[p] = kb_res_ovf(cp_res);
+      assign cp_ovf[p] = kb_res_ovf(cp_res[SLV_KB_RES_W-1:SLV_KB_SQ_IN_W-1]);
     end
   endgenerate
 
@@ -124,7 +126,10 @@ module slv_kbest_compl (
   end
 
   // s3: square, and the new symbol's interference on the rows below
+  /* verilator lint_off UNUSEDSIGNAL */
+  // one column of R is used per level
   wire [SLV_R_FLAT_W-1:0] cp_r_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [SLV_KB_C_FLAT_W-1:0] cp_c_next;
 
   assign cp_r_s2 = cp_cst_r[cp_tpar_s2*SLV_R_FLAT_W+:SLV_R_FLAT_W];

@@ -18,13 +18,18 @@ module slv_kbest_const (
   parameter COL = 7;
 
   `include "slv_params.vh"
+  `define SLV_KB_FUNCTIONS
   `include "slv_kbest.vh"
+  `undef SLV_KB_FUNCTIONS
 
   input wire clk;
   input wire rst_n;
   input wire kc_load;
   input wire kc_load_par;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // columns right of this level are not kept
   input wire [SLV_R_FLAT_W-1:0] kc_in_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [SLV_LAYERS_W-1:0] kc_in_layers;
   input wire [SLV_MOD_W-1:0] kc_in_mod;
   input wire kc_tab_load;
@@ -90,8 +95,8 @@ module slv_kbest_const (
     for (m = 0; m < SLV_KB_TAB_N; m = m + 1) begin : g_tab
       wire signed [SLV_KB_TAB_W-1:0] kc_diag_x;
       wire signed [SLV_KB_TAB_W-1:0] kc_upper_x;
-      assign kc_diag_x = kc_diag;
-      assign kc_upper_x = kc_upper;
+      assign kc_diag_x = {{(SLV_KB_TAB_W - SLV_R_W) {kc_diag[SLV_R_W-1]}}, kc_diag};
+      assign kc_upper_x = {{(SLV_KB_TAB_W - SLV_R_W) {kc_upper[SLV_R_W-1]}}, kc_upper};
       assign kc_dt_next[m*SLV_KB_TAB_W+:SLV_KB_TAB_W] = kc_diag_x * m;
       assign kc_rt_next[m*SLV_KB_TAB_W+:SLV_KB_TAB_W] = kc_upper_x * m;
     end

@@ -37,7 +37,9 @@ module slv_kbest_level (
   parameter LANES = 1;
 
   `include "slv_params.vh"
+  `define SLV_KB_FUNCTIONS
   `include "slv_kbest.vh"
+  `undef SLV_KB_FUNCTIONS
 
   localparam COL = LEVEL - 1;
   localparam ARRIVALS = SLV_K / LANES;
@@ -81,7 +83,10 @@ module slv_kbest_level (
 
   // schedule taps
   wire [SLV_KB_SLICE-1:0] lv_tl_vld;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the first-vector flag is only read at the constant loads
   wire [SLV_KB_SLICE-1:0] lv_tl_first;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [SLV_KB_SLICE-1:0] lv_tl_bank;
   wire [SLV_KB_SLICE-1:0] lv_tl_tpar;
 
@@ -160,7 +165,10 @@ module slv_kbest_level (
 
   // first children
   wire [LANES-1:0] lv_po_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only lane 0 starts a vector
   wire [LANES-1:0] lv_po_start;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [LANES*SLV_KB_TAG_W-1:0] lv_po_tag;
   wire [LANES-1:0] lv_po_bank;
   wire [LANES*SLV_PED_W-1:0] lv_po_key0;
@@ -177,7 +185,10 @@ module slv_kbest_level (
     for (l = 0; l < LANES; l = l + 1) begin : g_lane
       wire [SLV_KB_TAG_W-1:0] lv_tag;
       wire [SLV_KB_C_W-1:0] lv_cprev;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // the slot stage takes its tile parity from the schedule
       wire lv_po_tpar;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       assign lv_tag = lv_arr_idx * LANES_TAG + l;
       if (COL > 0) begin : g_cprev
@@ -247,7 +258,10 @@ module slv_kbest_level (
       wire [1:0] lv_ins_valid;
       wire [2*SLV_PED_W-1:0] lv_ins_key;
       wire [2*SLV_KB_TAG_W-1:0] lv_ins_tag;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // the fill count is read by the bound checker only
       wire [3:0] lv_count;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       assign lv_tag = lv_head_tag[b*SLV_KB_TAG_W+:SLV_KB_TAG_W];
       assign lv_slot = b * SLOTS + lv_tag;
@@ -289,7 +303,10 @@ module slv_kbest_level (
   wire [4:0] lv_dsc_slot;
   wire [SLV_PAM_W-1:0] lv_pop_sym;
   wire [SLV_PAM_W-1:0] lv_dsc_sym;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the last level has no next-level residual
   wire [SLV_KB_TAB_FLAT_W-1:0] lv_pop_rt;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign lv_pop_slot = lv_pop_bank * SLOTS + lv_head_tag[lv_pop_bank*SLV_KB_TAG_W+:SLV_KB_TAG_W];
   assign lv_dsc_slot = lv_dsc_bank * SLOTS + lv_head_tag[lv_dsc_bank*SLV_KB_TAG_W+:SLV_KB_TAG_W];
@@ -353,11 +370,17 @@ module slv_kbest_level (
   // announced paths, captured at the pop
   reg lv_sel_valid_q;
   reg [SLV_PED_W-1:0] lv_sel_ped_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the last level has no rows below
   reg [SLV_PAM_W-1:0] lv_sel_sym_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [SLV_PATH_W-1:0] lv_sel_path_q;
   reg [SLV_KB_C_FLAT_W-1:0] lv_sel_c_q;
   reg lv_sel_tpar_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the last level has no rows below
   reg [SLV_PAM_W-1:0] lv_dsel_sym_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [SLV_PATH_W-1:0] lv_dsel_path_q;
   reg [SLV_KB_C_FLAT_W-1:0] lv_dsel_c_q;
   reg lv_dsel_tpar_q;
@@ -391,8 +414,14 @@ module slv_kbest_level (
   reg [SLV_KB_C_FLAT_W-1:0] lv_upd_c_q;
   reg [SLV_PATH_W-1:0] lv_dupd_path_q;
   reg [SLV_KB_C_FLAT_W-1:0] lv_dupd_c_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // one column of R is used per level
   wire [SLV_R_FLAT_W-1:0] lv_sel_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
+  // one column of R is used per level
   wire [SLV_R_FLAT_W-1:0] lv_dsel_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [SLV_KB_C_FLAT_W-1:0] lv_upd_c_next;
   wire [SLV_KB_C_FLAT_W-1:0] lv_dupd_c_next;
 

@@ -29,7 +29,9 @@ module slv_kbest_pe2 (
   parameter COL = 7;
 
   `include "slv_params.vh"
+  `define SLV_KB_FUNCTIONS
   `include "slv_kbest.vh"
+  `undef SLV_KB_FUNCTIONS
 
   localparam LEVEL = COL + 1;
 
@@ -77,7 +79,7 @@ module slv_kbest_pe2 (
       wire [SLV_KB_RES_W-1:0] pe_res;
       assign pe_res = kb_point_res(pe_b, pe_dt_f1, p);
       assign pe_r16_f1[p*SLV_KB_SQ_IN_W+:SLV_KB_SQ_IN_W] = pe_res[SLV_KB_SQ_IN_W-1:0];
-      assign pe_ovf_f1[p] = kb_res_ovf(pe_res);
+      assign pe_ovf_f1[p] = kb_res_ovf(pe_res[SLV_KB_RES_W-1:SLV_KB_SQ_IN_W-1]);
       assign pe_neg_f1[p] = pe_res[SLV_KB_RES_W-1];
     end
   endgenerate

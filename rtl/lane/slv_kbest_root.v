@@ -22,7 +22,9 @@ module slv_kbest_root (
 );
 
   `include "slv_params.vh"
+  `define SLV_KB_FUNCTIONS
   `include "slv_kbest.vh"
+  `undef SLV_KB_FUNCTIONS
 
   localparam COL = SLV_REAL_LEVELS - 1;
   localparam SPAN = SLV_KB_ROOT_DISC + 1;
@@ -51,7 +53,10 @@ module slv_kbest_root (
 
   // schedule taps
   wire [SPAN-1:0] rt_tl_vld;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the first-vector flag is only read at the constant loads
   wire [SPAN-1:0] rt_tl_first;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [SPAN-1:0] rt_tl_bank;
   wire [SPAN-1:0] rt_tl_tpar;
 
@@ -106,6 +111,8 @@ module slv_kbest_root (
 
   // children of the single root path
   wire rt_po_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the root has one parent and no sorter, and it forms the residuals of all its children itself
   wire rt_po_start;
   wire [SLV_KB_TAG_W-1:0] rt_po_tag;
   wire rt_po_bank;
@@ -116,6 +123,7 @@ module slv_kbest_root (
   wire [SLV_KB_LEFT_W-1:0] rt_po_left;
   wire [SLV_KB_C_W-1:0] rt_po_curb;
   wire [SLV_KB_C_W-1:0] rt_po_nxtb;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   slv_kbest_pe2 #(
       .COL(COL)
@@ -223,7 +231,10 @@ module slv_kbest_root (
   reg [2*SLV_KB_C_FLAT_W-1:0] rt_upd_c_q;
   reg [SLV_PATH_W-1:0] rt_dupd_path_q;
   reg [SLV_KB_C_FLAT_W-1:0] rt_dupd_c_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // one column of R is used per level
   wire [SLV_R_FLAT_W-1:0] rt_sel_r;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     rt_sel_sym_q <= {rt_sym1, rt_sym0};

@@ -16,7 +16,9 @@ module slv_ped_sort (
 );
 
   `include "slv_params.vh"
+  `define SLV_KB_FUNCTIONS
   `include "slv_kbest.vh"
+  `undef SLV_KB_FUNCTIONS
 
   localparam DEPTH = SLV_K;
   localparam COUNT_W = 4;
@@ -113,11 +115,11 @@ module slv_ped_sort (
       ps_vld_d[i] = 1'b0;
       ps_key_d[i] = ps_base_key[i];
       ps_tag_d[i] = ps_base_tag[i];
-      if (ps_x_valid && ps_pos_x == i) begin
+      if (ps_x_valid && ps_pos_x == i[COUNT_W-1:0]) begin
         ps_vld_d[i] = 1'b1;
         ps_key_d[i] = ps_x_key;
         ps_tag_d[i] = ps_x_tag;
-      end else if (ps_y_valid && ps_pos_y == i) begin
+      end else if (ps_y_valid && ps_pos_y == i[COUNT_W-1:0]) begin
         ps_vld_d[i] = 1'b1;
         ps_key_d[i] = ps_y_key;
         ps_tag_d[i] = ps_y_tag;

@@ -12,6 +12,8 @@ from model import kbest_model
 SEED_KBEST_RANDOM = 5101
 SEED_KBEST_ZERO_DIAG = 5102
 SEED_KBEST_SIM = 5104
+SEED_KBEST_RESET = 5105
+RESET_AFTER = 57
 
 CLK_PERIOD_PS = 2714
 KB_LAT = 94
@@ -272,6 +274,32 @@ async def level_latency(dut):
     assert rel[0] == KB_LAT
 
 
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """Reset while vectors are in flight: no stale window afterwards, then exact again."""
+    await reset(dut)
+    rng = np.random.default_rng(SEED_KBEST_RESET)
+    tiles = []
+    for layers, mod in ((4, 3), (2, 1)):
+        r, _ = random_channel(rng, layers, mod, 20.0)
+        tiles.append((r, [random_channel(rng, layers, mod, 20.0)[1] for _ in range(4)], layers, mod))
+    driver = cocotb.start_soon(drive(dut, tile_schedule(tiles)))
+    await ClockCycles(dut.clk, RESET_AFTER)
+    driver.cancel()
+    await FallingEdge(dut.clk)
+    dut.kb_in_valid.value = 0
+    dut.kb_in_first.value = 0
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 2)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    for _ in range(KB_LAT + 2 * VEC_PERIOD):
+        await RisingEdge(dut.clk)
+        assert not int(dut.kb_cand_start.value)
+        assert int(dut.kb_cand_valid.value) == 0
+    await run_vectors(dut, tiles)
+
+
 def test_kbest():
     sources = [RTL_LANE / name for name in (
         "slv_kbest.v", "slv_kbest_root.v", "slv_kbest_level.v", "slv_kbest_pe2.v", "slv_kbest_compl.v",
@@ -279,4 +307,5 @@ def test_kbest():
     checkers = [RTL_CHK / "slv_kbest_chk.sv", RTL_CHK / "slv_ped_sort_chk.sv"]
     slv_runner.run("kbest", "slv_kbest", "test_kbest", Path(__file__).parent, sources, SEED_KBEST_SIM,
                    extra_sources=checkers,
-                   testcase=["random_full_rate", "review_case_completion", "zero_diagonal", "level_latency"])
+                   testcase=["random_full_rate", "review_case_completion", "zero_diagonal", "level_latency",
+                             "reset_mid_traffic"])
