@@ -26,7 +26,7 @@ module slv_ingest_chk (
     input wire         ing_early_end
 );
 
-  localparam TD_VMASK_LSB = 52;
+  localparam TD_VMASK_LSB = 55;
   localparam TD_TILE_LSB = 154;
   localparam SC_LAST = 3275;
   localparam TILE_LAST = 818;

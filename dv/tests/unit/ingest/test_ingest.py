@@ -1,0 +1,561 @@
+import logging
+import os
+import random
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
+
+from common import slv_runner
+from ingest_model import NUM_SC, NUM_SYM, Beat, IngestModel, SlotContext, make_entry, pack_table, unpack_desc
+from model import nrec_model
+
+SEED_INGEST_BUILD = 2200
+SEED_INGEST_SHAPES = 2201
+SEED_INGEST_START_RULES = 2202
+SEED_INGEST_BACKPRESSURE = 2203
+SEED_INGEST_FRAMING = 2204
+SEED_INGEST_RESET = 2205
+SEED_INGEST_DATA_A = 2206
+SEED_INGEST_DATA_B = 2207
+SEED_INGEST_FULL_BAND = 2208
+
+# nearest even period in picoseconds, the clock generator needs equal halves
+CLOCK_PS = 2714
+BYTES_PER_BEAT = 16
+ALL_STROBES = (1 << NUM_SYM) - 1
+TIME_BASE = 1 << 40
+ISSUE_SPACING = 8
+
+
+def nrec_for(alloc):
+    return nrec_model.nrec_word(0x0100 + 977 * alloc)
+
+
+class IngestBench:
+    def __init__(self, dut, seed, data_seed=None):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.data_rng = random.Random(seed if data_seed is None else data_seed)
+        self.cycle = 0
+        self.rst_n = 0
+        self.port_en = 0
+
+        # timing controller stand-in
+        self.act_valid = 0
+        self.pend_valid = 0
+        self.act_ctx = None
+        self.pend_ctx = None
+        self.seen = 0
+        self.pend_seen = 0
+        self.next_slot = 7
+        self.ts = [0] * NUM_SYM
+        self.strobes = []
+        self.strobe_cycles = []
+        self.commit_cycles = []
+        self.prev_commit_ok = 0
+        self.table_word = None
+
+        # dispatcher and channel store stand-ins
+        self.spacing = ISSUE_SPACING
+        self.since_issue = ISSUE_SPACING
+        self.stall_prob = 0.0
+        self.hold_low = False
+        self.lookup = (0, 0)
+        self.ts_sym = 0
+
+        # observations
+        self.stream = []
+        self.accepted = 0
+        self.accept_cycles = []
+        self.issues = []
+        self.y_pending = None
+        self.events = dict(tlast_missing=0, early_end=0, sym_seq=0, erased=0)
+        self.tready_trace = []
+        self.kinds = None
+        self.check_kinds = True
+        self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_re"), dut.clk, dut.rst_n,
+                                      reset_active_level=False)
+        self.source.log.setLevel(logging.WARNING)
+
+    async def start(self):
+        dut = self.dut
+        self.tasks = [Clock(dut.clk, CLOCK_PS, unit="ps").start()]
+        dut.rst_n.value = 0
+        for name in ("port_en", "symbol_strobe", "tm_act_valid", "tm_pend_valid", "tm_strobe_seen", "tm_commit",
+                     "tm_act_slot", "tm_ts", "host_act_table", "cs_tile_valid", "cs_nrec", "dsp_can_issue"):
+            getattr(dut, name).value = 0
+        await RisingEdge(dut.clk)
+        await RisingEdge(dut.clk)
+        self.rst_n = 1
+        self.tasks.append(cocotb.start_soon(self.loop()))
+        await self.cycles(3)
+        self.port_en = 1
+        await self.cycles(1)
+
+    def stop(self):
+        for task in self.tasks:
+            task.cancel()
+
+    def cut_at_reset(self):
+        """Keep the stream up to the last beat taken before a reset, then mark the reset."""
+        kept = []
+        beats = 0
+        for item in self.stream:
+            if isinstance(item, Beat):
+                if beats == self.accepted:
+                    break
+                beats += 1
+            kept.append(item)
+        self.stream = kept + ["reset"]
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+
+    async def loop(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            cycle = self.cycle
+            dut.rst_n.value = self.rst_n
+            dut.port_en.value = self.port_en
+
+            # timing controller outputs for this cycle
+            commit = int(self.pend_valid and self.prev_commit_ok and self.rst_n)
+            strobe = self.strobes.pop(0) if (self.strobes and self.rst_n) else None
+            dut.tm_commit.value = commit
+            dut.symbol_strobe.value = int(strobe is not None)
+            dut.tm_act_valid.value = self.act_valid
+            dut.tm_pend_valid.value = self.pend_valid
+            dut.tm_strobe_seen.value = ALL_STROBES if self.pend_valid else self.seen
+            dut.tm_act_slot.value = self.act_ctx.slot if self.act_ctx else 0
+            table = pack_table(self.act_ctx.entries) if self.act_ctx else 0
+            if table != self.table_word:
+                dut.host_act_table.value = table
+                self.table_word = table
+            dut.tm_ts.value = self.ts[self.ts_sym] if self.ts_sym < NUM_SYM else 0
+
+            # channel store answers last cycle's lookup
+            tile, alloc = self.lookup
+            invalid = self.act_ctx is not None and tile in self.act_ctx.invalid_tiles
+            dut.cs_tile_valid.value = int(not invalid)
+            dut.cs_nrec.value = nrec_for(alloc)
+
+            # dispatcher
+            can = (not self.hold_low and self.since_issue + 1 >= self.spacing
+                   and self.rng.random() >= self.stall_prob)
+            dut.dsp_can_issue.value = int(can)
+
+            # state that changes at the end of this cycle
+            if commit:
+                self.commit_cycles.append(cycle)
+                self.act_ctx = self.pend_ctx
+                self.act_valid = 1
+                self.pend_valid = 0
+                self.seen = self.pend_seen
+            time = TIME_BASE + cycle
+            if strobe is not None:
+                kind, value = strobe
+                self.strobe_cycles.append((kind, value, cycle))
+                if kind == "slot":
+                    value.slot = self.next_slot
+                    self.next_slot = (self.next_slot + 1) % 256
+                    value.times[0] = time
+                    self.pend_ctx = value
+                    self.pend_valid = 1
+                    self.pend_seen = 1
+                    self.ts[0] = time
+                else:
+                    if self.pend_valid:
+                        self.pend_seen |= 1 << value
+                        self.pend_ctx.times[value] = time
+                    else:
+                        self.seen |= 1 << value
+                        self.act_ctx.times[value] = time
+                    self.ts[value] = time
+                if not self.stream or self.stream[-1] != "strobe":
+                    self.stream.append("strobe")
+
+            await ReadOnly()
+
+            # observations
+            valid = int(dut.s_re_tvalid.value)
+            ready = int(dut.s_re_tready.value)
+            self.tready_trace.append(ready if valid else 2)
+            if commit:
+                assert int(dut.ing_commit_ok.value), f"commit taken at cycle {cycle} without ing_commit_ok"
+                assert not ready
+            if valid and not ready and self.port_en and not commit and self.kinds is not None:
+                kind = self.kinds[self.accepted] if self.accepted < len(self.kinds) else "first"
+                assert kind in ("first", "complete"), f"beat {self.accepted} ({kind}) refused at cycle {cycle}"
+            if valid and ready:
+                self.accept_cycles.append(cycle)
+                self.accepted += 1
+            if self.y_pending is not None:
+                self.y_pending["y"] = int(dut.ing_tile_y.value)
+                self.y_pending = None
+            self.since_issue += 1
+            if int(dut.ing_issue.value):
+                record = dict(desc=unpack_desc(int(dut.ing_tile_desc.value)), cycle=cycle)
+                self.issues.append(record)
+                self.y_pending = record
+                self.since_issue = 0
+            for name in self.events:
+                self.events[name] += int(getattr(dut, "ing_ev_" + name).value)
+            self.prev_commit_ok = int(dut.ing_commit_ok.value)
+            self.lookup = (int(dut.ing_cs_tile.value), int(dut.ing_cs_alloc.value))
+            if valid and ready and not int(dut.ing_in_sym_q.value):
+                self.ts_sym = int(dut.s_re_tuser.value)
+            else:
+                self.ts_sym = int(dut.ing_ts_sym.value)
+
+    # stimulus
+    def slot_strobe(self, ctx):
+        self.strobes.append(("slot", ctx))
+
+    def symbol_strobe(self, sym):
+        self.strobes.append(("sym", sym))
+
+    async def strobes_done(self):
+        while self.strobes:
+            await self.cycles(1)
+        await self.cycles(1)
+
+    def symbol(self, ctx, sym, length=NUM_SC, tlast=True):
+        beats = [Beat(self.data_rng.getrandbits(128), sym, False, ctx) for _ in range(length)]
+        beats[-1].tlast = tlast
+        return beats
+
+    async def send(self, beats):
+        self.stream += beats
+        frame = []
+        for beat in beats:
+            frame.append(beat)
+            if beat.tlast:
+                await self.send_frame(frame)
+                frame = []
+        assert not frame, "a frame must end with tlast"
+
+    async def send_frame(self, beats):
+        data = b"".join(beat.data.to_bytes(BYTES_PER_BEAT, "little") for beat in beats)
+        user = [beat.sym for beat in beats for _ in range(BYTES_PER_BEAT)]
+        await self.source.send(AxiStreamFrame(data, tuser=user))
+
+    async def drain(self, extra=40):
+        await self.source.wait()
+        await self.cycles(extra)
+        while self.dut.ing_erase_q.value or self.dut.ing_in_sym_q.value:
+            await self.cycles(10)
+        await self.cycles(extra)
+
+    def enable_kinds(self):
+        self.kinds = IngestModel(nrec_for).run(self.stream_upcoming()).kinds
+
+    def stream_upcoming(self):
+        return self.stream
+
+    def first_accepts(self):
+        """Cycle in which each symbol's first beat was taken, from the model's view of the stream."""
+        kinds = IngestModel(nrec_for).run(self.stream).kinds
+        return [cycle for kind, cycle in zip(kinds, self.accept_cycles) if kind == "first"]
+
+    def check(self, skip_issues=0):
+        """Compare every issue with the model run over the whole stream."""
+        model = IngestModel(nrec_for).run(self.stream)
+        expected = model.issues
+        got = self.issues[skip_issues:]
+        for index, (want, have) in enumerate(zip(expected, got)):
+            for name, value in want["desc"].items():
+                assert have["desc"][name] == value, \
+                    f"issue {index} tile {want['desc']['tile']} field {name}: {have['desc'][name]:#x} != {value:#x}"
+            assert have["y"] == want["y"], f"issue {index} tile {want['desc']['tile']} vectors differ"
+        assert len(got) == len(expected), f"{len(got)} tiles issued, {len(expected)} expected"
+        for name, count in model.events.items():
+            assert self.events[name] == count, f"event {name}: {self.events[name]} != {count}"
+        assert self.accepted == sum(1 for item in self.stream if isinstance(item, Beat))
+        return model
+
+
+def shapes_table():
+    """Allocations of many shapes, with invalid entries in between."""
+    return [
+        make_entry(0x1001, 0, 1, layers=1, mod=0, scale=17, deadline=1000),
+        make_entry(0x1002, 1, 4, start_sym=2, sym_count=10, dmrs_mask=(1 << 2) | (1 << 11), dmrs_mode=0,
+                   layers=2, mod=1, scale=32, deadline=1100),
+        dict(make_entry(0x0BAD, 8, 3), valid=0),
+        make_entry(0x1003, 10, 7, dmrs_mask=(1 << 3) | (1 << 8), dmrs_mode=1, layers=3, mod=2, scale=8,
+                   deadline=1200),
+        make_entry(0x1004, 17, 1, start_sym=13, sym_count=1, layers=4, mod=3, scale=255, deadline=1300),
+        make_entry(0x1005, 18, 40, start_sym=0, sym_count=4, dmrs_mask=1, dmrs_mode=1, layers=4, mod=1,
+                   deadline=1400),
+        dict(make_entry(0x0BAD, 70, 2), valid=0),
+        make_entry(0x1006, 100, 2, start_sym=5, sym_count=3, layers=2, mod=2, deadline=1500),
+        make_entry(0x1007, 102, 1, layers=1, mod=3, deadline=1600),
+        make_entry(0x1008, 200, 72, start_sym=1, sym_count=13, dmrs_mask=(1 << 2), dmrs_mode=1, layers=4,
+                   mod=0, deadline=1700),
+        make_entry(0x1009, 272, 1, layers=3, mod=1, deadline=1800),
+    ]
+
+
+async def run_slot(bench, ctx, symbols, wait=True):
+    """Slot strobe, then each symbol after its strobe, waiting for the source in between."""
+    bench.slot_strobe(ctx)
+    for sym in symbols:
+        if sym:
+            bench.symbol_strobe(sym)
+        await bench.strobes_done()
+        await bench.send(bench.symbol(ctx, sym))
+        if wait:
+            await bench.source.wait()
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def selection_shapes(dut):
+    """Data RE selection, tiles and descriptors for allocations of many shapes over a whole slot."""
+    bench = IngestBench(dut, SEED_INGEST_SHAPES)
+    bench.spacing = 4
+    bench.stall_prob = 0.1
+    bench.source.set_pause_generator(iter(lambda: bench.rng.random() < 0.05, None))
+    await bench.start()
+    ctx = SlotContext(shapes_table(), invalid_tiles={3, 31, 32, 57, 300, 818})
+    await run_slot(bench, ctx, range(NUM_SYM))
+    await bench.drain()
+    model = bench.check()
+    assert model.events["erased"] > 0
+    assert any(issue["desc"]["vmask"] == 0b1010 for issue in model.issues)
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def start_rules(dut):
+    """Source ahead of the strobes, a late symbol 13 under its own slot, symbol 0 held for the commit."""
+    bench = IngestBench(dut, SEED_INGEST_START_RULES)
+    bench.spacing = 4
+    await bench.start()
+    table_a = [make_entry(0x2001, 0, 5, layers=2), make_entry(0x2002, 260, 13, mod=3)]
+    table_b = [make_entry(0x3001, 3, 2, layers=1), make_entry(0x3002, 100, 3, mod=2)]
+    ctx_a = SlotContext(table_a)
+    ctx_b = SlotContext(table_b)
+    ctx_c = SlotContext([make_entry(0x4001, 0, 1)])
+
+    # slot a: symbols 0 and 1, then 12 and 13 queued ahead of their strobes
+    await run_slot(bench, ctx_a, [0, 1])
+    await bench.send(bench.symbol(ctx_a, 12))
+    await bench.cycles(300)
+    assert not bench.source.idle()
+    bench.symbol_strobe(12)
+    await bench.strobes_done()
+    await bench.source.wait()
+    bench.symbol_strobe(13)
+
+    # next slot strobe, then the late symbol 13 of slot a
+    bench.slot_strobe(ctx_b)
+    await bench.strobes_done()
+    await bench.cycles(50)
+    assert not bench.commit_cycles[1:], "commit taken while symbol 13 of the old slot may still come"
+    await bench.send(bench.symbol(ctx_a, 13))
+    await bench.source.wait()
+    await bench.cycles(20)
+
+    # symbol 0 of slot b then follows the commit
+    await bench.send(bench.symbol(ctx_b, 0))
+    await bench.send(bench.symbol(ctx_b, 1))
+    await bench.cycles(100)
+    bench.symbol_strobe(1)
+    await bench.strobes_done()
+    await bench.source.wait()
+
+    # slot c arrives before slot b reached symbol 13: its symbol 0 waits for the commit
+    bench.slot_strobe(ctx_c)
+    await bench.strobes_done()
+    await bench.send(bench.symbol(ctx_c, 0))
+    await bench.drain()
+    bench.check()
+
+    strobe_at = {}
+    for kind, value, cycle in bench.strobe_cycles:
+        key = ("slot", 0) if kind == "slot" else ("sym", value)
+        strobe_at.setdefault(key, []).append(cycle)
+    firsts = bench.first_accepts()
+    assert len(bench.commit_cycles) == 3
+    assert firsts[2] > strobe_at[("sym", 12)][0], "symbol 12 started before its strobe"
+    assert firsts[4] > bench.commit_cycles[1], "symbol 0 of slot b started before the commit"
+    assert firsts[3] < bench.commit_cycles[1], "late symbol 13 not detected under its own slot"
+    assert firsts[5] > strobe_at[("sym", 1)][1], "symbol 1 of slot b started before its strobe"
+    assert firsts[6] > bench.commit_cycles[2]
+    assert bench.events["sym_seq"] == 1
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def dispatcher_backpressure(dut):
+    """dsp_can_issue held low stalls only completing beats, and nothing is lost."""
+    bench = IngestBench(dut, SEED_INGEST_BACKPRESSURE)
+    await bench.start()
+    ctx = SlotContext([make_entry(0x5001, 0, 30, layers=4, mod=3), make_entry(0x5002, 100, 50, dmrs_mask=2,
+                                                                              dmrs_mode=1)])
+    bench.slot_strobe(ctx)
+    await bench.strobes_done()
+    beats = bench.symbol(ctx, 0) + []
+    await bench.send(beats)
+    bench.symbol_strobe(1)
+    await bench.send(bench.symbol(ctx, 1))
+    bench.enable_kinds()
+    for _ in range(12):
+        bench.hold_low = True
+        before = len(bench.issues)
+        await bench.cycles(150)
+        assert len(bench.issues) == before, "issue while dsp_can_issue was low"
+        bench.hold_low = False
+        bench.stall_prob = 0.5
+        await bench.cycles(200)
+    bench.stall_prob = 0.0
+    await bench.drain()
+    bench.check()
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def framing_errors(dut):
+    """Missing and early TLAST, a new index mid-symbol, a one-beat symbol and an index out of sequence."""
+    bench = IngestBench(dut, SEED_INGEST_FRAMING)
+    bench.spacing = 4
+    await bench.start()
+    ctx = SlotContext([make_entry(0x6001, 0, 4, layers=2), make_entry(0x6002, 10, 3, dmrs_mask=1 << 4,
+                                                                      dmrs_mode=1),
+                       make_entry(0x6003, 250, 23, mod=2)], invalid_tiles={31})
+    bench.slot_strobe(ctx)
+    for sym in range(1, NUM_SYM):
+        bench.symbol_strobe(sym)
+    await bench.strobes_done()
+
+    # symbol 0 without tlast, five more beats of it, then tlast
+    beats = bench.symbol(ctx, 0, tlast=False) + bench.symbol(ctx, 0, length=5)
+    # symbol 1 without tlast, followed at once by symbol 2
+    beats += bench.symbol(ctx, 1, tlast=False) + bench.symbol(ctx, 2)
+    # symbol 3 ends early inside allocation 1, on a tile's second beat
+    beats += bench.symbol(ctx, 3, length=3 * 10 * 4 + 1)
+    # symbol 4 ends early on the completing beat of tile 8
+    beats += bench.symbol(ctx, 4, length=4 * 9)
+    # symbol 5 is cut by symbol 6 in the middle of allocation 2
+    beats += bench.symbol(ctx, 5, length=4 * 800 + 2, tlast=False) + bench.symbol(ctx, 6)
+    # a one-beat symbol 7, then symbol 9 out of sequence
+    beats += bench.symbol(ctx, 7, length=1) + bench.symbol(ctx, 9)
+    # symbol 10 is cut at a tile boundary before any allocation
+    beats += bench.symbol(ctx, 10, length=8, tlast=False) + bench.symbol(ctx, 11)
+    await bench.send(beats)
+    bench.enable_kinds()
+    await bench.drain()
+    model = bench.check()
+    assert model.events["tlast_missing"] == 2
+    assert model.events["early_end"] == 5
+    assert model.events["sym_seq"] == 1
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def reset_mid_symbol(dut):
+    """A reset in mid-symbol, then beats dropped up to tlast, and a restart after a symbol strobe."""
+    bench = IngestBench(dut, SEED_INGEST_RESET)
+    bench.spacing = 4
+    await bench.start()
+    ctx = SlotContext([make_entry(0x7001, 0, 273)])
+    bench.slot_strobe(ctx)
+    await bench.strobes_done()
+    await bench.send(bench.symbol(ctx, 0))
+    await bench.cycles(1500)
+    before = len(bench.issues)
+    assert 0 < before < 819
+
+    # reset with the source still sending
+    bench.rst_n = 0
+    bench.port_en = 0
+    await bench.cycles(3)
+    assert not int(dut.s_re_tready.value)
+    bench.cut_at_reset()
+    bench.rst_n = 1
+    bench.act_valid = bench.pend_valid = 0
+    bench.act_ctx = None
+    bench.seen = 0
+    await bench.cycles(2)
+    bench.port_en = 1
+
+    # the rest of the symbol is dropped up to its tlast
+    ctx_2 = SlotContext([make_entry(0x7002, 5, 3)])
+    await bench.send(bench.symbol(ctx, 0, length=700))
+    await bench.source.wait()
+    bench.slot_strobe(ctx_2)
+    await bench.strobes_done()
+    await bench.send(bench.symbol(ctx_2, 0))
+    await bench.drain()
+    assert len(bench.issues) == before + 9
+    bench.check()
+
+    # a second reset, this time left by a symbol strobe
+    bench.rst_n = 0
+    bench.port_en = 0
+    await bench.cycles(3)
+    bench.cut_at_reset()
+    bench.rst_n = 1
+    bench.act_valid = bench.pend_valid = 0
+    bench.act_ctx = None
+    await bench.cycles(2)
+    bench.port_en = 1
+    ctx_3 = SlotContext([make_entry(0x7003, 1, 1)])
+    bench.slot_strobe(ctx_3)
+    await bench.strobes_done()
+    await bench.send(bench.symbol(ctx_3, 0))
+    await bench.drain()
+    bench.check()
+
+
+async def tready_run(dut, data_seed):
+    bench = IngestBench(dut, SEED_INGEST_DATA_A, data_seed=data_seed)
+    bench.stall_prob = 0.3
+    bench.source.set_pause_generator(iter(lambda: bench.rng.random() < 0.1, None))
+    await bench.start()
+    ctx = SlotContext([make_entry(0x8001, 0, 20), make_entry(0x8002, 30, 2, dmrs_mask=1, dmrs_mode=1)])
+    bench.slot_strobe(ctx)
+    await bench.strobes_done()
+    await bench.send(bench.symbol(ctx, 0, length=900))
+    bench.symbol_strobe(1)
+    await bench.send(bench.symbol(ctx, 1))
+    await bench.drain()
+    bench.check()
+    bench.stop()
+    return bench.tready_trace
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def tready_independent_of_data(dut):
+    """The same traffic with different TDATA gives the same TREADY in every cycle."""
+    first = await tready_run(dut, SEED_INGEST_DATA_A)
+    second = await tready_run(dut, SEED_INGEST_DATA_B)
+    assert first == second
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def full_band_rate(dut):
+    """A 273-PRB symbol at the dispatcher's 8-cycle spacing, measuring cycles from first beat to last issue."""
+    bench = IngestBench(dut, SEED_INGEST_FULL_BAND)
+    await bench.start()
+    ctx = SlotContext([make_entry(0x9001, 0, 273)])
+    bench.slot_strobe(ctx)
+    await bench.strobes_done()
+    await bench.send(bench.symbol(ctx, 0))
+    bench.enable_kinds()
+    await bench.drain()
+    bench.check()
+    first_cycle = bench.first_accepts()[0]
+    span = bench.issues[-1]["cycle"] - first_cycle
+    gaps = {b["cycle"] - a["cycle"] for a, b in zip(bench.issues, bench.issues[1:])}
+    dut._log.info("full band: 819 tiles issued %d cycles after the first beat", span)
+    assert gaps == {ISSUE_SPACING}
+    assert span == 3 + ISSUE_SPACING * 818
+
+
+def test_ingest():
+    rtl = slv_runner.RTL
+    slv_runner.run("ingest", "slv_ingest", "test_ingest", Path(__file__).parent, [rtl / "front" / "slv_ingest.v"],
+                   SEED_INGEST_BUILD, extra_sources=[rtl / "checkers" / "slv_ingest_chk.sv"],
+                   testcase=os.environ.get("SLV_TESTCASE"))
