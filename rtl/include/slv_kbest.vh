@@ -39,48 +39,6 @@ localparam SLV_KB_COMPL_DLY = 10;
 
 // search arithmetic, compiled only into the search modules
 `ifdef SLV_KB_FUNCTIONS
-function kb_ge_thr;
-  input [SLV_KB_C_W-1:0] b;
-  input [SLV_KB_TAB_FLAT_W-1:0] tab;
-  input integer p;
-  reg signed [SLV_KB_RES_W-1:0] bx;
-  reg signed [SLV_KB_RES_W-1:0] tx;
-  reg signed [SLV_KB_RES_W-1:0] diff;
-  integer t;
-  begin
-    t = 2 * p - 16;
-    bx = {{(SLV_KB_RES_W - SLV_KB_C_W) {b[SLV_KB_C_W-1]}}, b};
-    if (t < 0) begin
-      tx = {{(SLV_KB_RES_W - SLV_KB_TAB_W) {tab[(-t)*SLV_KB_TAB_W+SLV_KB_TAB_W-1]}}, tab[(-t)*SLV_KB_TAB_W+:SLV_KB_TAB_W]};
-      diff = bx + tx;
-    end else begin
-      tx = {{(SLV_KB_RES_W - SLV_KB_TAB_W) {tab[t*SLV_KB_TAB_W+SLV_KB_TAB_W-1]}}, tab[t*SLV_KB_TAB_W+:SLV_KB_TAB_W]};
-      diff = bx - tx;
-    end
-    kb_ge_thr = ~diff[SLV_KB_RES_W-1];
-  end
-endfunction
-
-function [SLV_KB_RES_W-1:0] kb_point_res;
-  input [SLV_KB_C_W-1:0] b;
-  input [SLV_KB_TAB_FLAT_W-1:0] tab;
-  input integer p;
-  reg signed [SLV_KB_RES_W-1:0] bx;
-  reg signed [SLV_KB_RES_W-1:0] tx;
-  integer a;
-  begin
-    a = 2 * p - 15;
-    bx = {{(SLV_KB_RES_W - SLV_KB_C_W) {b[SLV_KB_C_W-1]}}, b};
-    if (a < 0) begin
-      tx = {{(SLV_KB_RES_W - SLV_KB_TAB_W) {tab[(-a)*SLV_KB_TAB_W+SLV_KB_TAB_W-1]}}, tab[(-a)*SLV_KB_TAB_W+:SLV_KB_TAB_W]};
-      kb_point_res = bx + tx;
-    end else begin
-      tx = {{(SLV_KB_RES_W - SLV_KB_TAB_W) {tab[a*SLV_KB_TAB_W+SLV_KB_TAB_W-1]}}, tab[a*SLV_KB_TAB_W+:SLV_KB_TAB_W]};
-      kb_point_res = bx - tx;
-    end
-  end
-endfunction
-
 function kb_res_ovf;
   input [SLV_KB_RES_W-SLV_KB_SQ_IN_W:0] res_top;
   begin

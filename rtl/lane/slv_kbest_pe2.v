@@ -70,14 +70,42 @@ module slv_kbest_pe2 (
 
   assign pe_dt_f1 = pe_tpar ? pe_dt[SLV_KB_TAB_FLAT_W+:SLV_KB_TAB_FLAT_W] : pe_dt[0+:SLV_KB_TAB_FLAT_W];
 
+  wire signed [SLV_KB_RES_W-1:0] pe_bx;
+
+  assign pe_bx = {{(SLV_KB_RES_W - SLV_KB_C_W) {pe_b[SLV_KB_C_W-1]}}, pe_b};
+
   genvar p;
   generate
     for (p = 1; p < SLV_KB_POINTS; p = p + 1) begin : g_thr
-      assign pe_ge_f1[p-1] = kb_ge_thr(pe_b, pe_dt_f1, p);
+      localparam integer THR = 2 * p - 16;
+      localparam integer THR_MAG = (THR < 0) ? -THR : THR;
+      wire signed [SLV_KB_RES_W-1:0] pe_thr;
+      wire signed [SLV_KB_RES_W-1:0] pe_diff;
+      assign pe_thr = {
+        {(SLV_KB_RES_W - SLV_KB_TAB_W) {pe_dt_f1[THR_MAG*SLV_KB_TAB_W+SLV_KB_TAB_W-1]}},
+        pe_dt_f1[THR_MAG*SLV_KB_TAB_W+:SLV_KB_TAB_W]
+      };
+      if (THR < 0) begin : g_neg
+        assign pe_diff = pe_bx + pe_thr;
+      end else begin : g_pos
+        assign pe_diff = pe_bx - pe_thr;
+      end
+      assign pe_ge_f1[p-1] = ~pe_diff[SLV_KB_RES_W-1];
     end
     for (p = 0; p < SLV_KB_POINTS; p = p + 1) begin : g_res
+      localparam integer SYM = 2 * p - 15;
+      localparam integer SYM_MAG = (SYM < 0) ? -SYM : SYM;
+      wire signed [SLV_KB_RES_W-1:0] pe_prod;
       wire [SLV_KB_RES_W-1:0] pe_res;
-      assign pe_res = kb_point_res(pe_b, pe_dt_f1, p);
+      assign pe_prod = {
+        {(SLV_KB_RES_W - SLV_KB_TAB_W) {pe_dt_f1[SYM_MAG*SLV_KB_TAB_W+SLV_KB_TAB_W-1]}},
+        pe_dt_f1[SYM_MAG*SLV_KB_TAB_W+:SLV_KB_TAB_W]
+      };
+      if (SYM < 0) begin : g_neg
+        assign pe_res = pe_bx + pe_prod;
+      end else begin : g_pos
+        assign pe_res = pe_bx - pe_prod;
+      end
       assign pe_r16_f1[p*SLV_KB_SQ_IN_W+:SLV_KB_SQ_IN_W] = pe_res[SLV_KB_SQ_IN_W-1:0];
       assign pe_ovf_f1[p] = kb_res_ovf(pe_res[SLV_KB_RES_W-1:SLV_KB_SQ_IN_W-1]);
       assign pe_neg_f1[p] = pe_res[SLV_KB_RES_W-1];
