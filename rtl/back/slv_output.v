@@ -62,12 +62,18 @@ module slv_output #(
 
   // age of a tile, counted from its lane start, in the window step of its last beat
   localparam integer WIN_END_AGE = LLR_LAT + (SLV_TILE_VEC - 1) * SLV_VEC_PERIOD + SLV_OUT_WR_LAT - 3;
-  localparam integer WIN_START_FULL = WIN_END_AGE + 1;
+  localparam integer WIN_START_FULL = WIN_END_AGE;
   localparam [TIME_W-1:0] WIN_START_OFFSET = WIN_START_FULL[TIME_W-1:0];
 
   reg [TIME_W-1:0] out_time_q;
 
-  // tile schedule queue
+  // tile schedule queue, written the cycle after the lane start
+  reg sched_in_valid_q;
+  reg [SLV_LANE_W-1:0] sched_in_lane_q;
+  // only the fields that reach the llr stream are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [SLV_TD_W-1:0] sched_in_desc_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [SLV_LANE_W-1:0] sched_lane_q[0:SCHED_DEPTH-1];
   reg [TIME_W-1:0] sched_start_q[0:SCHED_DEPTH-1];
   reg [SLV_BEATS_W-1:0] sched_beats_q[0:SCHED_DEPTH-1];
@@ -158,23 +164,39 @@ module slv_output #(
   endgenerate
 
   // tile schedule queue, in lane start order
-  assign sched_push = |dsp_lane_start;
-  assign sched_push_lane = dsp_lane_start[2] ? 2'd2 : dsp_lane_start[1] ? 2'd1 : 2'd0;
-  assign sched_push_layers = dsp_lane_desc[SLV_TD_LAYERS_LSB+:SLV_LAYERS_W];
-  assign sched_push_bits = {1'b0, dsp_lane_desc[SLV_TD_MOD_LSB+:SLV_MOD_W], 1'b0} + 4'd2;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_in_valid_q <= 1'b0;
+      sched_in_lane_q  <= {SLV_LANE_W{1'b0}};
+    end else begin
+      sched_in_valid_q <= |dsp_lane_start;
+      sched_in_lane_q  <= dsp_lane_start[2] ? 2'd2 : dsp_lane_start[1] ? 2'd1 : 2'd0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|dsp_lane_start) begin
+      sched_in_desc_q <= dsp_lane_desc;
+    end
+  end
+
+  assign sched_push = sched_in_valid_q;
+  assign sched_push_lane = sched_in_lane_q;
+  assign sched_push_layers = sched_in_desc_q[SLV_TD_LAYERS_LSB+:SLV_LAYERS_W];
+  assign sched_push_bits = {1'b0, sched_in_desc_q[SLV_TD_MOD_LSB+:SLV_MOD_W], 1'b0} + 4'd2;
   assign sched_push_n1 = sched_push_layers * sched_push_bits;
   assign sched_push_user = {
-    dsp_lane_desc[SLV_TD_ERASE_LSB],
-    dsp_lane_desc[SLV_TD_TIME_LSB+:SLV_TIME_W],
-    dsp_lane_desc[SLV_TD_SYM_LSB+:SLV_SYM_W],
-    dsp_lane_desc[SLV_TD_SLOT_LSB+:SLV_SLOT_W],
-    dsp_lane_desc[SLV_TD_RNTI_LSB+:SLV_RNTI_W]
+    sched_in_desc_q[SLV_TD_ERASE_LSB],
+    sched_in_desc_q[SLV_TD_TIME_LSB+:SLV_TIME_W],
+    sched_in_desc_q[SLV_TD_SYM_LSB+:SLV_SYM_W],
+    sched_in_desc_q[SLV_TD_SLOT_LSB+:SLV_SLOT_W],
+    sched_in_desc_q[SLV_TD_RNTI_LSB+:SLV_RNTI_W]
   };
 
   slv_tile_beats u_tile_beats (
-      .tb_vmask (dsp_lane_desc[SLV_TD_VMASK_LSB+:SLV_TILE_VEC]),
+      .tb_vmask (sched_in_desc_q[SLV_TD_VMASK_LSB+:SLV_TILE_VEC]),
       .tb_layers(sched_push_layers),
-      .tb_mod   (dsp_lane_desc[SLV_TD_MOD_LSB+:SLV_MOD_W]),
+      .tb_mod   (sched_in_desc_q[SLV_TD_MOD_LSB+:SLV_MOD_W]),
       .tb_beats (sched_push_beats),
       .tb_llrs  (sched_push_llrs)
   );
@@ -184,6 +206,7 @@ module slv_output #(
   assign sched_head_valid = sched_wr_ptr_q != sched_rd_ptr_q;
 
   // a tile's window starts at a fixed age less its beat count, so every window ends at the same age
+  // the queue is written one cycle after the start, hence the offset one short
   always @(posedge clk) begin
     if (sched_push) begin
       sched_lane_q[sched_wr_idx] <= sched_push_lane;
@@ -195,8 +218,8 @@ module slv_output #(
       sched_n3_q[sched_wr_idx] <= sched_push_n1 + {sched_push_n1[N_W-2:0], 1'b0};
       sched_llrs_q[sched_wr_idx] <= sched_push_llrs;
       sched_user_q[sched_wr_idx] <= sched_push_user;
-      sched_eop_q[sched_wr_idx] <= dsp_lane_desc[SLV_TD_LAST_LSB];
-      sched_deadline_q[sched_wr_idx] <= dsp_lane_desc[SLV_TD_DEADLINE_LSB+:SLV_DEADLINE_W];
+      sched_eop_q[sched_wr_idx] <= sched_in_desc_q[SLV_TD_LAST_LSB];
+      sched_deadline_q[sched_wr_idx] <= sched_in_desc_q[SLV_TD_DEADLINE_LSB+:SLV_DEADLINE_W];
     end
   end
 
