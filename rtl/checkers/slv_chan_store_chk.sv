@@ -14,7 +14,6 @@ module slv_chan_store_chk (
     input wire         cs_wr_bank_s1,
     input wire         cs_wr_half_s1,
     input wire [  9:0] cs_wr_tile_s1,
-    input wire         cs_rd_s1,
     input wire         cs_accept,
     input wire         cs_user_sop,
     input wire         cs_beat_ok,

@@ -55,6 +55,7 @@ module slv_chan_store (
   localparam ROW_W = 2;
   localparam DEPTH_W = SLV_TILE_W - MACRO_AW;
   localparam NUM_MACRO = NUM_BANK * NUM_DEPTH * NUM_HALF;
+  localparam TILE_SPACE = 1 << SLV_TILE_W;
   localparam NREC_TAG_W = 1 + SLV_ALLOC_W;
   localparam [SLV_TILE_W-1:0] LAST_TILE = SLV_NUM_TILE - 1;
   localparam [ROW_W-1:0] ROW_LAST = 2'd3;
@@ -219,12 +220,16 @@ module slv_chan_store (
     end
   end
 
-  // lookup for the ingest
+  // lookup for the ingest, tiles past 818 read as invalid
+  wire [TILE_SPACE-1:0] cs_act_valid = {
+    {(TILE_SPACE - SLV_NUM_TILE) {1'b0}}, cs_valid_q[cs_act_bank_q]
+  };
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cs_tile_valid <= 1'b0;
     end else begin
-      cs_tile_valid <= cs_valid_q[cs_act_bank_q][ing_cs_tile];
+      cs_tile_valid <= cs_act_valid[ing_cs_tile];
     end
   end
 

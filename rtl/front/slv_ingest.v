@@ -75,6 +75,8 @@ module slv_ingest (
   localparam [SLV_SYM_W-1:0] SYM_LAST = SLV_NUM_SYM - 1;
   localparam [SLV_TILE_VEC-1:0] VMASK_FULL = 4'b1111;
   localparam [SLV_TILE_VEC-1:0] VMASK_ODD = 4'b1010;
+  localparam SYM_SPACE = 1 << SLV_SYM_W;
+  localparam SYM_PAD = SYM_SPACE - SLV_NUM_SYM;
 
   // active table fields
   wire [ SLV_NUM_ALLOC-1:0] ent_valid;
@@ -102,6 +104,7 @@ module slv_ingest (
       wire [SLV_TILE_W-1:0] ent_start_tiles;
       wire [SLV_TILE_W-1:0] ent_end_tiles;
       wire [SLV_SYM_W:0] ent_end_sym;
+      wire [SYM_SPACE-1:0] ent_dmrs_pad;
 
       assign ent_valid[ent_idx] = ent[SLV_AE_VALID_LSB];
       assign ent_rnti[ent_idx] = ent[SLV_AE_RNTI_LSB+:SLV_RNTI_W];
@@ -117,11 +120,12 @@ module slv_ingest (
       assign ent_deadline[ent_idx] = ent[SLV_AE_DEADLINE_LSB+:SLV_DEADLINE_W];
 
       // data in the symbol offered at the port
+      assign ent_dmrs_pad = {{SYM_PAD{1'b0}}, ent_dmrs_mask[ent_idx]};
       assign ent_end_sym = {1'b0, ent_start_sym[ent_idx]} + {1'b0, ent_sym_count[ent_idx]};
       assign ent_rel[ent_idx] = ent_valid[ent_idx]
           && (ing_user_sym >= ent_start_sym[ent_idx])
           && ({1'b0, ing_user_sym} < ent_end_sym)
-          && (ent_dmrs_mode[ent_idx] || !ent_dmrs_mask[ent_idx][ing_user_sym]);
+          && (ent_dmrs_mode[ent_idx] || !ent_dmrs_pad[ing_user_sym]);
 
       // tile bounds, three tiles per prb
       assign ent_start_tiles = {ent_start_prb[ent_idx], 1'b0} + {1'b0, ent_start_prb[ent_idx]};
@@ -172,7 +176,9 @@ module slv_ingest (
   wire ing_idle = !ing_in_sym_q && !ing_erase_q;
 
   // symbol start rule
-  wire ing_strobe_ok = (ing_user_sym >= SLV_NUM_SYM) || tm_strobe_seen[ing_user_sym];
+  // indices 14 and 15 carry no data and start without a strobe, so they cannot stall the port
+  wire [SYM_SPACE-1:0] ing_strobe_pad = {{SYM_PAD{1'b1}}, tm_strobe_seen};
+  wire ing_strobe_ok = ing_strobe_pad[ing_user_sym];
   wire ing_belongs_act = tm_act_valid && (!ing_started_q || ing_user_sym > ing_last_sym_q)
       && !(ing_user_sym == {SLV_SYM_W{1'b0}} && tm_pend_valid);
   wire ing_flush_drop = ing_flush_q && (ing_user_sym == ing_flush_sym_q);
@@ -383,7 +389,7 @@ module slv_ingest (
   end
 
   // descriptor
-  wire [ SLV_NUM_SYM-1:0] ing_pl_dmrs_mask = ent_dmrs_mask[ing_pl_alloc_q];
+  wire [   SYM_SPACE-1:0] ing_pl_dmrs_mask = {{SYM_PAD{1'b0}}, ent_dmrs_mask[ing_pl_alloc_q]};
   wire                    ing_pl_dmrs = ing_pl_dmrs_mask[ing_sym_q];
   wire [SLV_TILE_VEC-1:0] ing_vmask = ing_pl_dmrs ? VMASK_ODD : VMASK_FULL;
 

@@ -356,7 +356,8 @@ async def start_rules(dut):
     await bench.strobes_done()
     await bench.cycles(50)
     assert not bench.commit_cycles[1:], "commit taken while symbol 13 of the old slot may still come"
-    await bench.send(bench.symbol(ctx_a, 13))
+    # symbol 13 also lacks tlast, so the commit meets beats that are being dropped
+    await bench.send(bench.symbol(ctx_a, 13, tlast=False) + bench.symbol(ctx_a, 13, length=300))
     await bench.source.wait()
     await bench.cycles(20)
 
@@ -387,6 +388,9 @@ async def start_rules(dut):
     assert firsts[5] > strobe_at[("sym", 1)][1], "symbol 1 of slot b started before its strobe"
     assert firsts[6] > bench.commit_cycles[2]
     assert bench.events["sym_seq"] == 1
+    assert bench.events["tlast_missing"] == 1
+    assert bench.commit_cycles[1] < bench.accept_cycles[-1 - NUM_SC - NUM_SC - NUM_SC], \
+        "commit did not meet the dropped beats"
 
 
 @cocotb.test(timeout_time=300, timeout_unit="us")
