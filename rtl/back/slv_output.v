@@ -62,18 +62,26 @@ module slv_output #(
 
   // age of a tile, counted from its lane start, in the window step of its last beat
   localparam integer WIN_END_AGE = LLR_LAT + (SLV_TILE_VEC - 1) * SLV_VEC_PERIOD + SLV_OUT_WR_LAT - 3;
-  localparam integer WIN_START_FULL = WIN_END_AGE;
+  localparam integer WIN_START_FULL = WIN_END_AGE - 1;
   localparam [TIME_W-1:0] WIN_START_OFFSET = WIN_START_FULL[TIME_W-1:0];
 
   reg [TIME_W-1:0] out_time_q;
 
-  // tile schedule queue, written the cycle after the lane start
+  // tile schedule queue, written two cycles after the lane start
   reg sched_in_valid_q;
   reg [SLV_LANE_W-1:0] sched_in_lane_q;
   // only the fields that reach the llr stream are kept
   /* verilator lint_off UNUSEDSIGNAL */
   reg [SLV_TD_W-1:0] sched_in_desc_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  reg sched_fig_valid_q;
+  reg [SLV_LANE_W-1:0] sched_fig_lane_q;
+  reg [SLV_BEATS_W-1:0] sched_fig_beats_q;
+  reg [LLRS_W-1:0] sched_fig_llrs_q;
+  reg [N_W-1:0] sched_fig_n1_q;
+  reg [SLV_LLR_USER_W-1:0] sched_fig_user_q;
+  reg sched_fig_eop_q;
+  reg [SLV_DEADLINE_W-1:0] sched_fig_deadline_q;
   reg [SLV_LANE_W-1:0] sched_lane_q[0:SCHED_DEPTH-1];
   reg [TIME_W-1:0] sched_start_q[0:SCHED_DEPTH-1];
   reg [SLV_BEATS_W-1:0] sched_beats_q[0:SCHED_DEPTH-1];
@@ -90,13 +98,12 @@ module slv_output #(
   wire sched_push;
   wire [SCHED_AW-1:0] sched_wr_idx;
   wire [SCHED_AW-1:0] sched_rd_idx;
-  wire [SLV_LANE_W-1:0] sched_push_lane;
+  wire [SLV_BEATS_W-1:0] sched_in_beats;
+  wire [LLRS_W-1:0] sched_in_llrs;
+  wire [3:0] sched_in_bits;
+  wire [SLV_LAYERS_W-1:0] sched_in_layers;
   wire [SLV_BEATS_W-1:0] sched_push_beats;
-  wire [LLRS_W-1:0] sched_push_llrs;
-  wire [N_W-1:0] sched_push_n1;
-  wire [3:0] sched_push_bits;
-  wire [SLV_LAYERS_W-1:0] sched_push_layers;
-  wire [SLV_LLR_USER_W-1:0] sched_push_user;
+  wire [N_W-1:0] sched_push_n2;
   wire sched_head_valid;
   wire win_go;
 
@@ -180,46 +187,67 @@ module slv_output #(
     end
   end
 
-  assign sched_push = sched_in_valid_q;
-  assign sched_push_lane = sched_in_lane_q;
-  assign sched_push_layers = sched_in_desc_q[SLV_TD_LAYERS_LSB+:SLV_LAYERS_W];
-  assign sched_push_bits = {1'b0, sched_in_desc_q[SLV_TD_MOD_LSB+:SLV_MOD_W], 1'b0} + 4'd2;
-  assign sched_push_n1 = sched_push_layers * sched_push_bits;
-  assign sched_push_user = {
-    sched_in_desc_q[SLV_TD_ERASE_LSB],
-    sched_in_desc_q[SLV_TD_TIME_LSB+:SLV_TIME_W],
-    sched_in_desc_q[SLV_TD_SYM_LSB+:SLV_SYM_W],
-    sched_in_desc_q[SLV_TD_SLOT_LSB+:SLV_SLOT_W],
-    sched_in_desc_q[SLV_TD_RNTI_LSB+:SLV_RNTI_W]
-  };
+  // beat count and llrs per vector get a cycle of their own
+  assign sched_in_layers = sched_in_desc_q[SLV_TD_LAYERS_LSB+:SLV_LAYERS_W];
+  assign sched_in_bits   = {1'b0, sched_in_desc_q[SLV_TD_MOD_LSB+:SLV_MOD_W], 1'b0} + 4'd2;
 
   slv_tile_beats u_tile_beats (
       .tb_vmask (sched_in_desc_q[SLV_TD_VMASK_LSB+:SLV_TILE_VEC]),
-      .tb_layers(sched_push_layers),
+      .tb_layers(sched_in_layers),
       .tb_mod   (sched_in_desc_q[SLV_TD_MOD_LSB+:SLV_MOD_W]),
-      .tb_beats (sched_push_beats),
-      .tb_llrs  (sched_push_llrs)
+      .tb_beats (sched_in_beats),
+      .tb_llrs  (sched_in_llrs)
   );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_fig_valid_q <= 1'b0;
+    end else begin
+      sched_fig_valid_q <= sched_in_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sched_in_valid_q) begin
+      sched_fig_lane_q <= sched_in_lane_q;
+      sched_fig_beats_q <= sched_in_beats;
+      sched_fig_llrs_q <= sched_in_llrs;
+      sched_fig_n1_q <= sched_in_layers * sched_in_bits;
+      sched_fig_eop_q <= sched_in_desc_q[SLV_TD_LAST_LSB];
+      sched_fig_deadline_q <= sched_in_desc_q[SLV_TD_DEADLINE_LSB+:SLV_DEADLINE_W];
+      sched_fig_user_q <= {
+        sched_in_desc_q[SLV_TD_ERASE_LSB],
+        sched_in_desc_q[SLV_TD_TIME_LSB+:SLV_TIME_W],
+        sched_in_desc_q[SLV_TD_SYM_LSB+:SLV_SYM_W],
+        sched_in_desc_q[SLV_TD_SLOT_LSB+:SLV_SLOT_W],
+        sched_in_desc_q[SLV_TD_RNTI_LSB+:SLV_RNTI_W]
+      };
+    end
+  end
+
+  assign sched_push = sched_fig_valid_q;
+  assign sched_push_beats = sched_fig_beats_q;
+  assign sched_push_n2 = {sched_fig_n1_q[N_W-2:0], 1'b0};
 
   assign sched_wr_idx = sched_wr_ptr_q[SCHED_AW-1:0];
   assign sched_rd_idx = sched_rd_ptr_q[SCHED_AW-1:0];
   assign sched_head_valid = sched_wr_ptr_q != sched_rd_ptr_q;
 
   // a tile's window starts at a fixed age less its beat count, so every window ends at the same age
-  // the queue is written one cycle after the start, hence the offset one short
+  // the queue is written two cycles after the start, hence the offset two short
   always @(posedge clk) begin
     if (sched_push) begin
-      sched_lane_q[sched_wr_idx] <= sched_push_lane;
+      sched_lane_q[sched_wr_idx] <= sched_fig_lane_q;
       sched_start_q[sched_wr_idx] <= out_time_q + WIN_START_OFFSET
           - {{(TIME_W - SLV_BEATS_W) {1'b0}}, sched_push_beats};
       sched_beats_q[sched_wr_idx] <= sched_push_beats;
-      sched_n1_q[sched_wr_idx] <= sched_push_n1;
-      sched_n2_q[sched_wr_idx] <= {sched_push_n1[N_W-2:0], 1'b0};
-      sched_n3_q[sched_wr_idx] <= sched_push_n1 + {sched_push_n1[N_W-2:0], 1'b0};
-      sched_llrs_q[sched_wr_idx] <= sched_push_llrs;
-      sched_user_q[sched_wr_idx] <= sched_push_user;
-      sched_eop_q[sched_wr_idx] <= sched_in_desc_q[SLV_TD_LAST_LSB];
-      sched_deadline_q[sched_wr_idx] <= sched_in_desc_q[SLV_TD_DEADLINE_LSB+:SLV_DEADLINE_W];
+      sched_n1_q[sched_wr_idx] <= sched_fig_n1_q;
+      sched_n2_q[sched_wr_idx] <= sched_push_n2;
+      sched_n3_q[sched_wr_idx] <= sched_fig_n1_q + sched_push_n2;
+      sched_llrs_q[sched_wr_idx] <= sched_fig_llrs_q;
+      sched_user_q[sched_wr_idx] <= sched_fig_user_q;
+      sched_eop_q[sched_wr_idx] <= sched_fig_eop_q;
+      sched_deadline_q[sched_wr_idx] <= sched_fig_deadline_q;
     end
   end
 

@@ -36,8 +36,8 @@ module slv_output_chk #(
     input logic [        3:0] lane_queue_used [3]
 );
 
-  // counted from the schedule queue write, one cycle after the lane start
-  localparam int LAST_WRITE_AGE = LLR_LAT + 30 + 3 - 1;
+  // counted from the schedule queue write, two cycles after the lane start
+  localparam int LAST_WRITE_AGE = LLR_LAT + 30 + 3 - 2;
   localparam int LANE_QUEUE_DEPTH = 8;
 
   logic [FIFO_AW:0] fifo_used;
