@@ -1,5 +1,5 @@
-lassign $argv top out_dir file_list sdc threads memory_bits
-set libs [lrange $argv 6 end]
+lassign $argv top out_dir file_list sdc threads memory_bits goal
+set libs [lrange $argv 7 end]
 
 proc read_file_list {path} {
   set base [file dirname $path]
@@ -38,7 +38,7 @@ set_memory_limit $memory_bits
 set_thread_count $threads
 
 read_sdc $sdc
-synthesize
+synthesize -goal $goal
 
 # reports
 file mkdir $out_dir
@@ -105,8 +105,15 @@ set channel [open $prefix.results]
 set results [read $channel]
 close $channel
 
+# a build for speed reports the period it reached
+set channel [open $prefix.estimate]
+set estimate [read $channel]
+close $channel
+set period -
+regexp {Module \S+: period ([0-9.]+)} $estimate -> period
+
 set summary [open $prefix.summary w]
-puts $summary [format "%s cells=%s registers=%s area=%s ideal_slack=%s" $top \
+puts $summary [format "%s goal=%s period=%s cells=%s registers=%s area=%s ideal_slack=%s" $top $goal $period \
   [result_figure $results cells] [result_figure $results registers] \
   [result_figure $results area] [result_figure $results "worst slack"]]
 puts $summary [format "worst slack=%s depth=%d from=%s to=%s" \

@@ -16,7 +16,8 @@ ELAB_CMD = gatesyn lint --top slv_top --rules chip --no-latches --portable -F rt
 # synthesis at the slow corner with the project constraints, any module of the
 # file list as top, with netlist, timing and cell reports in SYNTH_DIR
 SYNTH_MEMORY_BITS ?= 4096
+SYNTH_GOAL ?= balanced
 SYNTH_CMD = gatesyn tools/synth.tcl $(SYNTH_TOP) $(SYNTH_DIR) rtl/slv_top.f \
-  syn/constraints.sdc $(NPROC) $(SYNTH_MEMORY_BITS) $(ASAP7_SLOW_LIBS)
+  syn/constraints.sdc $(NPROC) $(SYNTH_MEMORY_BITS) $(SYNTH_GOAL) $(ASAP7_SLOW_LIBS)
 
 TOOLS_VERSION_CMD = gatesyn --version; poppy --version; eqcheck --version; laypnr -version
