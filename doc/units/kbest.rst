@@ -319,16 +319,39 @@ replacement never sorts ahead of the entry it replaces, that
 that slot 0 is valid at every ``kb_cand_start``, and that vectors arrive at
 least 10 cycles apart.
 
+Synthesis
+---------
+
+.. list-table:: ``make synth SYNTH_TOP=slv_kbest``, ASAP7 slow corner, 2,713 ps
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - cells
+     - 386,303
+   * - registers
+     - 102,959
+   * - area
+     - 57,939 um2
+   * - setup slack, layout estimate
+     - +5 ps
+   * - worst setup slack, ideal clock and fan-out wires, before buffering
+     - -484 ps
+   * - latest path by the layout estimate
+     - schedule register to the F1 residual stage of level 7
+
 Known limitations
 -----------------
 
 - Slot 0 holds the K-best hard decision, which is not always the smallest
   distance in the window (see Candidate window).
-- The search has not yet been synthesized, and the stage contents above are
-  the timing plan, not a timing result. F2 (one-hot select into a 16x16 square)
-  and the sorter's pop with replacement (a 10-way select into ten 24-bit
-  comparisons) are the expected critical paths.
-- The search is large. Every level keeps 20 parent slots of about 500 bits,
-  16 squarers per PE-II and two constant sets.
+- The layout has not been run. Synthesis meets the clock only by its
+  estimate of the layout (see Synthesis), with 5 ps to spare, and before
+  buffering the residual update of the root and the root's squares miss it by
+  up to 484 ps, through the high fan-out of the tile-parity select.
+- A parent-slot read with a tag of 10 to 15 is outside the 10 slots. It only
+  happens when the sorter head is invalid and the value is not used.
+- The search is large (see Synthesis). Every level keeps 20 parent slots of
+  about 500 bits, 16 squarers per PE-II and two constant sets.
 - The simulator takes about three and a half minutes to build the search
   testbench on two cores.

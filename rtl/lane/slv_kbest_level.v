@@ -235,26 +235,35 @@ module slv_kbest_level (
     end
   endgenerate
 
-  // parent slots, two banks by vector
-  reg [SLV_KB_SYMS_W-1:0] lv_slot_syms_q[0:2*SLOTS-1];
-  reg [SLV_KB_KEYS_W-1:0] lv_slot_keys_q[0:2*SLOTS-1];
-  reg [SLV_KB_LEFT_W-1:0] lv_slot_left_q[0:2*SLOTS-1];
-  reg [SLV_KB_C_W-1:0] lv_slot_curb_q[0:2*SLOTS-1];
-  reg [SLV_KB_C_W-1:0] lv_slot_nxtb_q[0:2*SLOTS-1];
-  reg [SLV_PATH_W-1:0] lv_slot_path_q[0:2*SLOTS-1];
-  reg [SLV_KB_C_FLAT_W-1:0] lv_slot_c_q[0:2*SLOTS-1];
-
-  // sorters
+  // sorters and parent slots, two banks by vector
   wire [1:0] lv_head_valid;
   wire [2*SLV_PED_W-1:0] lv_head_key;
-  wire [2*SLV_KB_TAG_W-1:0] lv_head_tag;
   wire [1:0] lv_bank_pop;
+  wire [2*SLV_KB_SYMS_W-1:0] lv_bk_syms;
+  wire [2*SLV_KB_KEYS_W-1:0] lv_bk_keys;
+  wire [2*SLV_KB_LEFT_W-1:0] lv_bk_left;
+  wire [2*SLV_KB_C_W-1:0] lv_bk_curb;
+  wire [2*SLV_PATH_W-1:0] lv_bk_path;
+  wire [2*SLV_KB_C_FLAT_W-1:0] lv_bk_c;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the last level has no next-level residual
+  wire [SLV_KB_TAB_FLAT_W-1:0] lv_pop_rt;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign lv_pop_rt = lv_cst_rt[lv_pop_tpar*SLV_KB_TAB_FLAT_W+:SLV_KB_TAB_FLAT_W];
 
   genvar b;
   generate
     for (b = 0; b < 2; b = b + 1) begin : g_bank
+      reg [SLV_KB_SYMS_W-1:0] lv_syms_q[0:SLOTS-1];
+      reg [SLV_KB_KEYS_W-1:0] lv_keys_q[0:SLOTS-1];
+      reg [SLV_KB_LEFT_W-1:0] lv_left_q[0:SLOTS-1];
+      reg [SLV_KB_C_W-1:0] lv_curb_q[0:SLOTS-1];
+      reg [SLV_KB_C_W-1:0] lv_nxtb_q[0:SLOTS-1];
+      reg [SLV_PATH_W-1:0] lv_path_q[0:SLOTS-1];
+      reg [SLV_KB_C_FLAT_W-1:0] lv_c_q[0:SLOTS-1];
       wire [SLV_KB_TAG_W-1:0] lv_tag;
-      wire [4:0] lv_slot;
+      wire [SLV_KB_C_W-1:0] lv_nxtb;
       wire [1:0] lv_ins_valid;
       wire [2*SLV_PED_W-1:0] lv_ins_key;
       wire [2*SLV_KB_TAG_W-1:0] lv_ins_tag;
@@ -262,9 +271,8 @@ module slv_kbest_level (
       // the fill count is read by the bound checker only
       wire [3:0] lv_count;
       /* verilator lint_on UNUSEDSIGNAL */
+      integer w;
 
-      assign lv_tag = lv_head_tag[b*SLV_KB_TAG_W+:SLV_KB_TAG_W];
-      assign lv_slot = b * SLOTS + lv_tag;
       assign lv_bank_pop[b] = lv_pop_on & (lv_pop_bank == b) & lv_head_valid[b];
       assign lv_ins_valid[0] = lv_po_valid[0] & (lv_po_bank[0] == b);
       assign lv_ins_key[0+:SLV_PED_W] = lv_po_key0[0+:SLV_PED_W];
@@ -287,85 +295,81 @@ module slv_kbest_level (
           .ps_ins_key   (lv_ins_key),
           .ps_ins_tag   (lv_ins_tag),
           .ps_pop       (lv_bank_pop[b]),
-          .ps_rep_valid (lv_slot_left_q[lv_slot] != 0),
-          .ps_rep_key   (lv_slot_keys_q[lv_slot][0+:SLV_PED_W]),
+          .ps_rep_valid (lv_left_q[lv_tag] != 0),
+          .ps_rep_key   (lv_keys_q[lv_tag][0+:SLV_PED_W]),
           .ps_rep_tag   (lv_tag),
           .ps_head_valid(lv_head_valid[b]),
           .ps_head_key  (lv_head_key[b*SLV_PED_W+:SLV_PED_W]),
-          .ps_head_tag  (lv_head_tag[b*SLV_KB_TAG_W+:SLV_KB_TAG_W]),
+          .ps_head_tag  (lv_tag),
           .ps_count     (lv_count)
       );
+
+      // head slot of this bank
+      assign lv_bk_syms[b*SLV_KB_SYMS_W+:SLV_KB_SYMS_W] = lv_syms_q[lv_tag];
+      assign lv_bk_keys[b*SLV_KB_KEYS_W+:SLV_KB_KEYS_W] = lv_keys_q[lv_tag];
+      assign lv_bk_left[b*SLV_KB_LEFT_W+:SLV_KB_LEFT_W] = lv_left_q[lv_tag];
+      assign lv_bk_curb[b*SLV_KB_C_W+:SLV_KB_C_W] = lv_curb_q[lv_tag];
+      assign lv_bk_path[b*SLV_PATH_W+:SLV_PATH_W] = lv_path_q[lv_tag];
+      assign lv_bk_c[b*SLV_KB_C_FLAT_W+:SLV_KB_C_FLAT_W] = lv_c_q[lv_tag];
+
+      if (COL > 0) begin : g_nxtb
+        assign lv_nxtb = kb_sub_sym(
+            lv_c_q[lv_tag][(COL-1)*SLV_KB_C_W+:SLV_KB_C_W],
+            lv_syms_q[lv_tag][2*SLV_PAM_W+:SLV_PAM_W],
+            lv_pop_rt
+        );
+      end else begin : g_no_nxtb
+        assign lv_nxtb = {SLV_KB_C_W{1'b0}};
+      end
+
+      // writes from the first-child stage, advance on a pop
+      always @(posedge clk) begin
+        for (w = 0; w < LANES; w = w + 1) begin
+          if (lv_po_valid[w] && lv_po_bank[w] == b) begin
+            lv_syms_q[lv_po_tag[w*SLV_KB_TAG_W+:SLV_KB_TAG_W]] <= lv_po_syms[w*SLV_KB_SYMS_W+:SLV_KB_SYMS_W];
+            lv_keys_q[lv_po_tag[w*SLV_KB_TAG_W+:SLV_KB_TAG_W]] <= lv_po_keys[w*SLV_KB_KEYS_W+:SLV_KB_KEYS_W];
+            lv_left_q[lv_po_tag[w*SLV_KB_TAG_W+:SLV_KB_TAG_W]] <= lv_po_left[w*SLV_KB_LEFT_W+:SLV_KB_LEFT_W];
+            lv_curb_q[lv_po_tag[w*SLV_KB_TAG_W+:SLV_KB_TAG_W]] <= lv_po_curb[w*SLV_KB_C_W+:SLV_KB_C_W];
+            lv_nxtb_q[lv_po_tag[w*SLV_KB_TAG_W+:SLV_KB_TAG_W]] <= lv_po_nxtb[w*SLV_KB_C_W+:SLV_KB_C_W];
+            lv_path_q[lv_po_tag[w*SLV_KB_TAG_W+:SLV_KB_TAG_W]] <= lv_arr_path_q[w];
+            lv_c_q[lv_po_tag[w*SLV_KB_TAG_W+:SLV_KB_TAG_W]] <= lv_arr_c_q[w];
+          end
+        end
+        if (lv_bank_pop[b]) begin
+          lv_syms_q[lv_tag] <= {{SLV_PAM_W{1'b0}}, lv_syms_q[lv_tag][SLV_KB_SYMS_W-1:SLV_PAM_W]};
+          lv_keys_q[lv_tag] <= {{SLV_PED_W{1'b0}}, lv_keys_q[lv_tag][SLV_KB_KEYS_W-1:SLV_PED_W]};
+          lv_left_q[lv_tag] <= lv_left_q[lv_tag] - 1'b1;
+          lv_curb_q[lv_tag] <= lv_nxtb_q[lv_tag];
+          lv_nxtb_q[lv_tag] <= lv_nxtb;
+        end
+      end
     end
   endgenerate
 
   // survivor and discarded-path heads
-  wire [4:0] lv_pop_slot;
-  wire [4:0] lv_dsc_slot;
   wire [SLV_PAM_W-1:0] lv_pop_sym;
+  wire [SLV_PATH_W-1:0] lv_pop_path;
+  wire [SLV_KB_C_FLAT_W-1:0] lv_pop_c;
   wire [SLV_PAM_W-1:0] lv_dsc_sym;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the last level has no next-level residual
-  wire [SLV_KB_TAB_FLAT_W-1:0] lv_pop_rt;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SLV_PATH_W-1:0] lv_dsc_path;
+  wire [SLV_KB_C_FLAT_W-1:0] lv_dsc_c;
 
-  assign lv_pop_slot = lv_pop_bank * SLOTS + lv_head_tag[lv_pop_bank*SLV_KB_TAG_W+:SLV_KB_TAG_W];
-  assign lv_dsc_slot = lv_dsc_bank * SLOTS + lv_head_tag[lv_dsc_bank*SLV_KB_TAG_W+:SLV_KB_TAG_W];
   assign lv_pop_valid = lv_pop_on & lv_head_valid[lv_pop_bank];
   assign lv_pop_ped = lv_head_key[lv_pop_bank*SLV_PED_W+:SLV_PED_W];
-  assign lv_pop_b = lv_slot_curb_q[lv_pop_slot];
-  assign lv_pop_sym = lv_slot_syms_q[lv_pop_slot][0+:SLV_PAM_W];
+  assign lv_pop_b = lv_bk_curb[lv_pop_bank*SLV_KB_C_W+:SLV_KB_C_W];
+  assign lv_pop_sym = lv_bk_syms[lv_pop_bank*SLV_KB_SYMS_W+:SLV_PAM_W];
+  assign lv_pop_path = lv_bk_path[lv_pop_bank*SLV_PATH_W+:SLV_PATH_W];
+  assign lv_pop_c = lv_bk_c[lv_pop_bank*SLV_KB_C_FLAT_W+:SLV_KB_C_FLAT_W];
   assign lv_dsc_valid = lv_dsc_on & lv_head_valid[lv_dsc_bank];
   assign lv_dsc_ped = lv_head_key[lv_dsc_bank*SLV_PED_W+:SLV_PED_W];
-  assign lv_dsc_b = lv_slot_curb_q[lv_dsc_slot];
-  assign lv_dsc_sym = lv_slot_syms_q[lv_dsc_slot][0+:SLV_PAM_W];
-  assign lv_pop_rt = lv_cst_rt[lv_pop_tpar*SLV_KB_TAB_FLAT_W+:SLV_KB_TAB_FLAT_W];
-  assign lv_head_syms = lv_slot_syms_q[lv_pop_slot];
-  assign lv_head_keys = lv_slot_keys_q[lv_pop_slot];
-  assign lv_head_left = lv_slot_left_q[lv_pop_slot];
-  assign lv_head_path = lv_slot_path_q[lv_pop_slot];
-
-  // slot writes from the first-child stage and advances on a pop
-  wire [SLV_KB_C_W-1:0] lv_pop_nxtb;
-  wire lv_any_pop;
-
-  assign lv_any_pop = |lv_bank_pop;
-  generate
-    if (COL > 0) begin : g_nxtb
-      assign lv_pop_nxtb = kb_sub_sym(
-          lv_slot_c_q[lv_pop_slot][(COL-1)*SLV_KB_C_W+:SLV_KB_C_W],
-          lv_slot_syms_q[lv_pop_slot][2*SLV_PAM_W+:SLV_PAM_W],
-          lv_pop_rt
-      );
-    end else begin : g_no_nxtb
-      assign lv_pop_nxtb = {SLV_KB_C_W{1'b0}};
-    end
-  endgenerate
-
-  integer w;
-  always @(posedge clk) begin
-    for (w = 0; w < LANES; w = w + 1) begin
-      if (lv_po_valid[w]) begin
-        lv_slot_syms_q[lv_po_bank[w]*SLOTS+lv_po_tag[w*SLV_KB_TAG_W+:SLV_KB_TAG_W]] <= lv_po_syms[w*SLV_KB_SYMS_W+:SLV_KB_SYMS_W];
-        lv_slot_keys_q[lv_po_bank[w]*SLOTS+lv_po_tag[w*SLV_KB_TAG_W+:SLV_KB_TAG_W]] <= lv_po_keys[w*SLV_KB_KEYS_W+:SLV_KB_KEYS_W];
-        lv_slot_left_q[lv_po_bank[w]*SLOTS+lv_po_tag[w*SLV_KB_TAG_W+:SLV_KB_TAG_W]] <= lv_po_left[w*SLV_KB_LEFT_W+:SLV_KB_LEFT_W];
-        lv_slot_curb_q[lv_po_bank[w]*SLOTS+lv_po_tag[w*SLV_KB_TAG_W+:SLV_KB_TAG_W]] <= lv_po_curb[w*SLV_KB_C_W+:SLV_KB_C_W];
-        lv_slot_nxtb_q[lv_po_bank[w]*SLOTS+lv_po_tag[w*SLV_KB_TAG_W+:SLV_KB_TAG_W]] <= lv_po_nxtb[w*SLV_KB_C_W+:SLV_KB_C_W];
-        lv_slot_path_q[lv_po_bank[w]*SLOTS+lv_po_tag[w*SLV_KB_TAG_W+:SLV_KB_TAG_W]] <= lv_arr_path_q[w];
-        lv_slot_c_q[lv_po_bank[w]*SLOTS+lv_po_tag[w*SLV_KB_TAG_W+:SLV_KB_TAG_W]] <= lv_arr_c_q[w];
-      end
-    end
-    if (lv_any_pop) begin
-      lv_slot_syms_q[lv_pop_slot] <= {
-        {SLV_PAM_W{1'b0}}, lv_slot_syms_q[lv_pop_slot][SLV_KB_SYMS_W-1:SLV_PAM_W]
-      };
-      lv_slot_keys_q[lv_pop_slot] <= {
-        {SLV_PED_W{1'b0}}, lv_slot_keys_q[lv_pop_slot][SLV_KB_KEYS_W-1:SLV_PED_W]
-      };
-      lv_slot_left_q[lv_pop_slot] <= lv_slot_left_q[lv_pop_slot] - 1'b1;
-      lv_slot_curb_q[lv_pop_slot] <= lv_slot_nxtb_q[lv_pop_slot];
-      lv_slot_nxtb_q[lv_pop_slot] <= lv_pop_nxtb;
-    end
-  end
+  assign lv_dsc_b = lv_bk_curb[lv_dsc_bank*SLV_KB_C_W+:SLV_KB_C_W];
+  assign lv_dsc_sym = lv_bk_syms[lv_dsc_bank*SLV_KB_SYMS_W+:SLV_PAM_W];
+  assign lv_dsc_path = lv_bk_path[lv_dsc_bank*SLV_PATH_W+:SLV_PATH_W];
+  assign lv_dsc_c = lv_bk_c[lv_dsc_bank*SLV_KB_C_FLAT_W+:SLV_KB_C_FLAT_W];
+  assign lv_head_syms = lv_bk_syms[lv_pop_bank*SLV_KB_SYMS_W+:SLV_KB_SYMS_W];
+  assign lv_head_keys = lv_bk_keys[lv_pop_bank*SLV_KB_KEYS_W+:SLV_KB_KEYS_W];
+  assign lv_head_left = lv_bk_left[lv_pop_bank*SLV_KB_LEFT_W+:SLV_KB_LEFT_W];
+  assign lv_head_path = lv_pop_path;
 
   // announced paths, captured at the pop
   reg lv_sel_valid_q;
@@ -396,12 +400,12 @@ module slv_kbest_level (
   always @(posedge clk) begin
     lv_sel_ped_q <= lv_pop_ped;
     lv_sel_sym_q <= lv_pop_sym;
-    lv_sel_path_q <= kb_path_set(lv_slot_path_q[lv_pop_slot], lv_pop_sym, COL);
-    lv_sel_c_q <= lv_slot_c_q[lv_pop_slot];
+    lv_sel_path_q <= kb_path_set(lv_pop_path, lv_pop_sym, COL);
+    lv_sel_c_q <= lv_pop_c;
     lv_sel_tpar_q <= lv_pop_tpar;
     lv_dsel_sym_q <= lv_dsc_sym;
-    lv_dsel_path_q <= kb_path_set(lv_slot_path_q[lv_dsc_slot], lv_dsc_sym, COL);
-    lv_dsel_c_q <= lv_slot_c_q[lv_dsc_slot];
+    lv_dsel_path_q <= kb_path_set(lv_dsc_path, lv_dsc_sym, COL);
+    lv_dsel_c_q <= lv_dsc_c;
     lv_dsel_tpar_q <= lv_dsc_tpar;
   end
 
