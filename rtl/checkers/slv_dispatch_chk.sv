@@ -1,6 +1,6 @@
 module slv_dispatch_chk #(
-    parameter FIFO_BEATS = 128,
-    parameter SIDE_DEPTH = 16
+    parameter int FIFO_BEATS = 128,
+    parameter int SIDE_DEPTH = 16
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -40,11 +40,14 @@ module slv_dispatch_chk #(
   // lane order and cadence
   a_round_robin :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ing_issue |-> ##LANE_IN_LAT dsp_lane_start == (3'b001 << $past(chk_lane_q, LANE_IN_LAT)));
+      ing_issue |-> ##LANE_IN_LAT dsp_lane_start == (3'b001 << $past(
+      chk_lane_q, LANE_IN_LAT
+  )));
 
   a_start_from_issue :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      |dsp_lane_start |-> $past(ing_issue, LANE_IN_LAT));
+  assert property (@(posedge clk) disable iff (!rst_n) |dsp_lane_start |-> $past(
+      ing_issue, LANE_IN_LAT
+  ));
 
   a_start_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(dsp_lane_start));
@@ -57,10 +60,10 @@ module slv_dispatch_chk #(
 
   // credit stays within its range
   a_beat_credit_max :
-  assert property (@(posedge clk) disable iff (!rst_n) dsp_beat_credit_q <= FIFO_BEATS);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(dsp_beat_credit_q) <= FIFO_BEATS);
 
   a_side_credit_max :
-  assert property (@(posedge clk) disable iff (!rst_n) dsp_side_credit_q <= SIDE_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(dsp_side_credit_q) <= SIDE_DEPTH);
 
   a_beat_credit_cover :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -72,11 +75,11 @@ module slv_dispatch_chk #(
 
   a_beat_return_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_beat_ret && !ing_issue |-> dsp_beat_credit_q < FIFO_BEATS);
+      out_beat_ret && !ing_issue |-> int'(dsp_beat_credit_q) < FIFO_BEATS);
 
   a_tile_return_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_tile_ret && !ing_issue |-> dsp_side_credit_q < SIDE_DEPTH);
+      out_tile_ret && !ing_issue |-> int'(dsp_side_credit_q) < SIDE_DEPTH);
 
 endmodule
 

@@ -5,35 +5,35 @@ module slv_output_chk #(
     parameter int SIDE_DEPTH = 16,
     parameter int SIDE_AW = 4
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               port_en,
-    input logic [        2:0] dsp_lane_start,
-    input logic [        2:0] lane_llr_valid,
-    input logic [       11:0] lane_capture,
-    input logic               m_llr_tvalid,
-    input logic               m_llr_tready,
-    input logic [      127:0] m_llr_tdata,
-    input logic [       15:0] m_llr_tkeep,
-    input logic               m_llr_tlast,
-    input logic [       92:0] m_llr_tuser,
-    input logic               out_tile_ret,
-    input logic               sched_push,
-    input logic [        3:0] sched_push_beats,
-    input logic [SIDE_AW:0]   sched_wr_ptr_q,
-    input logic [SIDE_AW:0]   sched_rd_ptr_q,
-    input logic               win_go,
-    input logic               win_valid_q,
-    input logic               win_more,
-    input logic               beat_valid_q,
-    input logic [FIFO_AW:0]   fifo_wr_ptr_q,
-    input logic [FIFO_AW:0]   fifo_rd_ptr_q,
-    input logic               fifo_re,
-    input logic               side_push,
-    input logic [SIDE_AW:0]   side_wr_ptr_q,
-    input logic [SIDE_AW:0]   side_rd_ptr_q,
-    input logic [SIDE_AW:0]   side_pop_ptr_q,
-    input logic [        3:0] lane_queue_used [3]
+    input logic             clk,
+    input logic             rst_n,
+    input logic             port_en,
+    input logic [      2:0] dsp_lane_start,
+    input logic [      2:0] lane_llr_valid,
+    input logic [     11:0] lane_capture,
+    input logic             m_llr_tvalid,
+    input logic             m_llr_tready,
+    input logic [    127:0] m_llr_tdata,
+    input logic [     15:0] m_llr_tkeep,
+    input logic             m_llr_tlast,
+    input logic [     92:0] m_llr_tuser,
+    input logic             out_tile_ret,
+    input logic             sched_push,
+    input logic [      3:0] sched_push_beats,
+    input logic [SIDE_AW:0] sched_wr_ptr_q,
+    input logic [SIDE_AW:0] sched_rd_ptr_q,
+    input logic             win_go,
+    input logic             win_valid_q,
+    input logic             win_more,
+    input logic             beat_valid_q,
+    input logic [FIFO_AW:0] fifo_wr_ptr_q,
+    input logic [FIFO_AW:0] fifo_rd_ptr_q,
+    input logic             fifo_re,
+    input logic             side_push,
+    input logic [SIDE_AW:0] side_wr_ptr_q,
+    input logic [SIDE_AW:0] side_rd_ptr_q,
+    input logic [SIDE_AW:0] side_pop_ptr_q,
+    input logic [      3:0] lane_queue_used [3]
 );
 
   // counted from the schedule queue write, two cycles after the lane start
@@ -45,10 +45,10 @@ module slv_output_chk #(
   logic [SIDE_AW:0] side_unread;
   logic [SIDE_AW:0] sched_used;
 
-  assign fifo_used = fifo_wr_ptr_q - fifo_rd_ptr_q;
-  assign side_used = side_wr_ptr_q - side_pop_ptr_q;
+  assign fifo_used   = fifo_wr_ptr_q - fifo_rd_ptr_q;
+  assign side_used   = side_wr_ptr_q - side_pop_ptr_q;
   assign side_unread = side_wr_ptr_q - side_rd_ptr_q;
-  assign sched_used = sched_wr_ptr_q - sched_rd_ptr_q;
+  assign sched_used  = sched_wr_ptr_q - sched_rd_ptr_q;
 
   // llr stream handshake
   a_valid_held :
@@ -56,8 +56,7 @@ module slv_output_chk #(
       m_llr_tvalid && !m_llr_tready |=> m_llr_tvalid);
 
   a_data_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_llr_tvalid && !m_llr_tready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) m_llr_tvalid && !m_llr_tready |=> $stable(
       {m_llr_tdata, m_llr_tkeep, m_llr_tlast, m_llr_tuser}
   ));
 
@@ -70,19 +69,19 @@ module slv_output_chk #(
 
   // fifo and side queue bounds
   a_fifo_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_used <= FIFO_BEATS);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(fifo_used) <= FIFO_BEATS);
 
   a_fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid_q |-> fifo_used < FIFO_BEATS);
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid_q |-> int'(fifo_used) < FIFO_BEATS);
 
   a_fifo_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_re |-> fifo_used != 0);
 
   a_side_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) side_used <= SIDE_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(side_used) <= SIDE_DEPTH);
 
   a_side_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) side_push |-> side_used < SIDE_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) side_push |-> int'(side_used) < SIDE_DEPTH);
 
   a_side_read_ready :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_re |-> side_unread != 0);
@@ -91,11 +90,11 @@ module slv_output_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) out_tile_ret |-> side_used != 0);
 
   a_sched_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) sched_push |-> sched_used < SIDE_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) sched_push |-> int'(sched_used) < SIDE_DEPTH);
 
   for (genvar lane = 0; lane < 3; lane++) begin : g_lane
     a_lane_queue_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) lane_queue_used[lane] <= LANE_QUEUE_DEPTH);
+    assert property (@(posedge clk) disable iff (!rst_n) int'(lane_queue_used[lane]) <= LANE_QUEUE_DEPTH);
 
     // lanes flag every vector of a tile, padded ones included
     a_llr_on_schedule :
@@ -104,6 +103,9 @@ module slv_output_chk #(
   end
 
   // windows in order and at a fixed offset
+  a_start_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(dsp_lane_start));
+
   a_window_disjoint :
   assert property (@(posedge clk) disable iff (!rst_n) win_go |-> !win_more);
 
@@ -114,11 +116,13 @@ module slv_output_chk #(
       win_valid_q && !win_more, 2
   ));
 
+  // the delay line is as long as the lane and exists only in simulation
+  /* verilator lint_off TICKCOUNT */
   a_last_write_origin :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      win_valid_q && !win_more |-> ##2 $past(
+  assert property (@(posedge clk) disable iff (!rst_n) win_valid_q && !win_more |-> ##2 $past(
       sched_push, LAST_WRITE_AGE
   ));
+  /* verilator lint_on TICKCOUNT */
 
 endmodule
 
@@ -129,37 +133,39 @@ bind slv_output slv_output_chk #(
     .SIDE_DEPTH(SIDE_DEPTH),
     .SIDE_AW   (SIDE_AW)
 ) u_output_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .port_en         (port_en),
-    .dsp_lane_start  (dsp_lane_start),
-    .lane_llr_valid  (lane_llr_valid),
-    .lane_capture    (lane_capture),
-    .m_llr_tvalid    (m_llr_tvalid),
-    .m_llr_tready    (m_llr_tready),
-    .m_llr_tdata     (m_llr_tdata),
-    .m_llr_tkeep     (m_llr_tkeep),
-    .m_llr_tlast     (m_llr_tlast),
-    .m_llr_tuser     (m_llr_tuser),
-    .out_tile_ret    (out_tile_ret),
-    .sched_push      (sched_push),
+    .clk(clk),
+    .rst_n(rst_n),
+    .port_en(port_en),
+    .dsp_lane_start(dsp_lane_start),
+    .lane_llr_valid(lane_llr_valid),
+    .lane_capture(lane_capture),
+    .m_llr_tvalid(m_llr_tvalid),
+    .m_llr_tready(m_llr_tready),
+    .m_llr_tdata(m_llr_tdata),
+    .m_llr_tkeep(m_llr_tkeep),
+    .m_llr_tlast(m_llr_tlast),
+    .m_llr_tuser(m_llr_tuser),
+    .out_tile_ret(out_tile_ret),
+    .sched_push(sched_push),
     .sched_push_beats(sched_push_beats),
-    .sched_wr_ptr_q  (sched_wr_ptr_q),
-    .sched_rd_ptr_q  (sched_rd_ptr_q),
-    .win_go          (win_go),
-    .win_valid_q     (win_valid_q),
-    .win_more        (win_more),
-    .beat_valid_q    (beat_valid_q),
-    .fifo_wr_ptr_q   (u_port.port_wr_ptr_q),
-    .fifo_rd_ptr_q   (u_port.port_rd_ptr_q),
-    .fifo_re         (u_port.port_re),
-    .side_push       (win_side_push),
-    .side_wr_ptr_q   (u_port.side_wr_ptr_q),
-    .side_rd_ptr_q   (u_port.side_rd_ptr_q),
-    .side_pop_ptr_q  (u_port.side_pop_ptr_q),
-    .lane_queue_used ('{
+    .sched_wr_ptr_q(sched_wr_ptr_q),
+    .sched_rd_ptr_q(sched_rd_ptr_q),
+    .win_go(win_go),
+    .win_valid_q(win_valid_q),
+    .win_more(win_more),
+    .beat_valid_q(beat_valid_q),
+    .fifo_wr_ptr_q(u_port.port_wr_ptr_q),
+    .fifo_rd_ptr_q(u_port.port_rd_ptr_q),
+    .fifo_re(u_port.port_re),
+    .side_push(win_side_push),
+    .side_wr_ptr_q(u_port.side_wr_ptr_q),
+    .side_rd_ptr_q(u_port.side_rd_ptr_q),
+    .side_pop_ptr_q(u_port.side_pop_ptr_q),
+    .lane_queue_used(
+    '{
         g_lane[0].u_lane.lane_wr_ptr_q - g_lane[0].u_lane.lane_rd_ptr_q,
         g_lane[1].u_lane.lane_wr_ptr_q - g_lane[1].u_lane.lane_rd_ptr_q,
         g_lane[2].u_lane.lane_wr_ptr_q - g_lane[2].u_lane.lane_rd_ptr_q
-    })
+    }
+    )
 );
