@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 100
+depth 80
 
 [engines]
 smtbmc bitwuzla

@@ -161,7 +161,7 @@ module slv_credit_harness (
         watch_issue_q <= cycle_q;
         watch_issued_q <= 1'b1;
       end
-      last_stage_q <= {last_stage_q[0], u_output.win_valid_q && !u_output.win_more};
+      last_stage_q <= {last_stage_q[0], u_output.out_win_valid_q && !u_output.out_win_more};
     end
   end
 
@@ -170,7 +170,7 @@ module slv_credit_harness (
     if (init_q == 2'd0) watch_seq <= watch_choice;
   end
 
-  assign last_write = last_stage_q[1] && u_output.beat_valid_q;
+  assign last_write = last_stage_q[1] && u_output.out_beat_valid_q;
 
 `ifdef PROVE_ORDER
   // tiles reach the lanes and leave the port in issue order
@@ -189,16 +189,16 @@ module slv_credit_harness (
   logic [SIDE_AW:0] side_used;
   logic [SIDE_AW:0] sched_used;
 
-  assign fifo_used = u_output.u_port.port_wr_ptr_q - u_output.u_port.port_rd_ptr_q;
-  assign side_used = u_output.u_port.side_wr_ptr_q - u_output.u_port.side_pop_ptr_q;
-  assign sched_used = u_output.sched_wr_ptr_q - u_output.sched_rd_ptr_q;
+  assign fifo_used = u_output.u_port.out_port_wr_ptr_q - u_output.u_port.out_port_rd_ptr_q;
+  assign side_used = u_output.u_port.out_side_wr_ptr_q - u_output.u_port.out_side_pop_ptr_q;
+  assign sched_used = u_output.out_sched_wr_ptr_q - u_output.out_sched_rd_ptr_q;
 
   always_comb begin
     if (rst_n) begin
       assert (fifo_used <= FIFO_BEATS);
-      assert (!u_output.beat_valid_q || fifo_used < FIFO_BEATS);
+      assert (!u_output.out_beat_valid_q || fifo_used < FIFO_BEATS);
       assert (side_used <= SIDE_DEPTH);
-      assert (!u_output.win_side_push || side_used < SIDE_DEPTH);
+      assert (!u_output.out_win_side_push || side_used < SIDE_DEPTH);
       assert (sched_used <= SIDE_DEPTH);
       assert (u_dispatch.dsp_beat_credit_q <= FIFO_BEATS);
       assert (u_dispatch.dsp_side_credit_q <= SIDE_DEPTH);

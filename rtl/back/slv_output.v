@@ -68,76 +68,76 @@ module slv_output #(
   reg [TIME_W-1:0] out_time_q;
 
   // tile schedule queue, written two cycles after the lane start
-  reg sched_in_valid_q;
-  reg [SLV_LANE_W-1:0] sched_in_lane_q;
+  reg out_sched_in_valid_q;
+  reg [SLV_LANE_W-1:0] out_sched_in_lane_q;
   // only the fields that reach the llr stream are kept
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [SLV_TD_W-1:0] sched_in_desc_q;
+  reg [SLV_TD_W-1:0] out_sched_in_desc_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg sched_fig_valid_q;
-  reg [SLV_LANE_W-1:0] sched_fig_lane_q;
-  reg [SLV_BEATS_W-1:0] sched_fig_beats_q;
-  reg [LLRS_W-1:0] sched_fig_llrs_q;
-  reg [N_W-1:0] sched_fig_n1_q;
-  reg [SLV_LLR_USER_W-1:0] sched_fig_user_q;
-  reg sched_fig_eop_q;
-  reg [SLV_DEADLINE_W-1:0] sched_fig_deadline_q;
-  reg [SLV_LANE_W-1:0] sched_lane_q[0:SCHED_DEPTH-1];
-  reg [TIME_W-1:0] sched_start_q[0:SCHED_DEPTH-1];
-  reg [SLV_BEATS_W-1:0] sched_beats_q[0:SCHED_DEPTH-1];
-  reg [N_W-1:0] sched_n1_q[0:SCHED_DEPTH-1];
-  reg [N_W-1:0] sched_n2_q[0:SCHED_DEPTH-1];
-  reg [N_W-1:0] sched_n3_q[0:SCHED_DEPTH-1];
-  reg [LLRS_W-1:0] sched_llrs_q[0:SCHED_DEPTH-1];
-  reg [SLV_LLR_USER_W-1:0] sched_user_q[0:SCHED_DEPTH-1];
-  reg sched_eop_q[0:SCHED_DEPTH-1];
-  reg [SLV_DEADLINE_W-1:0] sched_deadline_q[0:SCHED_DEPTH-1];
-  reg [SCHED_AW:0] sched_wr_ptr_q;
-  reg [SCHED_AW:0] sched_rd_ptr_q;
+  reg out_sched_fig_valid_q;
+  reg [SLV_LANE_W-1:0] out_sched_fig_lane_q;
+  reg [SLV_BEATS_W-1:0] out_sched_fig_beats_q;
+  reg [LLRS_W-1:0] out_sched_fig_llrs_q;
+  reg [N_W-1:0] out_sched_fig_n1_q;
+  reg [SLV_LLR_USER_W-1:0] out_sched_fig_user_q;
+  reg out_sched_fig_eop_q;
+  reg [SLV_DEADLINE_W-1:0] out_sched_fig_deadline_q;
+  reg [SLV_LANE_W-1:0] out_sched_lane_q[0:SCHED_DEPTH-1];
+  reg [TIME_W-1:0] out_sched_start_q[0:SCHED_DEPTH-1];
+  reg [SLV_BEATS_W-1:0] out_sched_beats_q[0:SCHED_DEPTH-1];
+  reg [N_W-1:0] out_sched_n1_q[0:SCHED_DEPTH-1];
+  reg [N_W-1:0] out_sched_n2_q[0:SCHED_DEPTH-1];
+  reg [N_W-1:0] out_sched_n3_q[0:SCHED_DEPTH-1];
+  reg [LLRS_W-1:0] out_sched_llrs_q[0:SCHED_DEPTH-1];
+  reg [SLV_LLR_USER_W-1:0] out_sched_user_q[0:SCHED_DEPTH-1];
+  reg out_sched_eop_q[0:SCHED_DEPTH-1];
+  reg [SLV_DEADLINE_W-1:0] out_sched_deadline_q[0:SCHED_DEPTH-1];
+  reg [SCHED_AW:0] out_sched_wr_ptr_q;
+  reg [SCHED_AW:0] out_sched_rd_ptr_q;
 
-  wire sched_push;
-  wire [SCHED_AW-1:0] sched_wr_idx;
-  wire [SCHED_AW-1:0] sched_rd_idx;
-  wire [SLV_BEATS_W-1:0] sched_in_beats;
-  wire [LLRS_W-1:0] sched_in_llrs;
-  wire [3:0] sched_in_bits;
-  wire [SLV_LAYERS_W-1:0] sched_in_layers;
-  wire [SLV_BEATS_W-1:0] sched_push_beats;
-  wire [N_W-1:0] sched_push_n2;
-  wire sched_head_valid;
-  wire win_go;
+  wire out_sched_push;
+  wire [SCHED_AW-1:0] out_sched_wr_idx;
+  wire [SCHED_AW-1:0] out_sched_rd_idx;
+  wire [SLV_BEATS_W-1:0] out_sched_in_beats;
+  wire [LLRS_W-1:0] out_sched_in_llrs;
+  wire [3:0] out_sched_in_bits;
+  wire [SLV_LAYERS_W-1:0] out_sched_in_layers;
+  wire [SLV_BEATS_W-1:0] out_sched_push_beats;
+  wire [N_W-1:0] out_sched_push_n2;
+  wire out_sched_head_valid;
+  wire out_win_go;
 
   // window, select and mux stages
-  reg win_valid_q;
-  reg [SLV_BEATS_W-1:0] win_beat_q;
-  reg [SLV_BEATS_W-1:0] win_beats_q;
-  reg [SLV_LANE_W-1:0] win_lane_q;
-  reg [N_W-1:0] win_n1_q;
-  reg [N_W-1:0] win_n2_q;
-  reg [N_W-1:0] win_n3_q;
-  reg [LLRS_W-1:0] win_llrs_q;
-  reg [SLV_LLR_USER_W-1:0] win_user_q;
-  reg win_eop_q;
-  reg [SLV_DEADLINE_W-1:0] win_deadline_q;
-  wire win_more;
-  wire win_side_push;
+  reg out_win_valid_q;
+  reg [SLV_BEATS_W-1:0] out_win_beat_q;
+  reg [SLV_BEATS_W-1:0] out_win_beats_q;
+  reg [SLV_LANE_W-1:0] out_win_lane_q;
+  reg [N_W-1:0] out_win_n1_q;
+  reg [N_W-1:0] out_win_n2_q;
+  reg [N_W-1:0] out_win_n3_q;
+  reg [LLRS_W-1:0] out_win_llrs_q;
+  reg [SLV_LLR_USER_W-1:0] out_win_user_q;
+  reg out_win_eop_q;
+  reg [SLV_DEADLINE_W-1:0] out_win_deadline_q;
+  wire out_win_more;
+  wire out_win_side_push;
 
-  reg sel_valid_q;
-  reg [SLV_LANE_W-1:0] sel_lane_q;
-  reg [SLV_LLR_PER_BEAT*SRC_W-1:0] sel_src_q;
-  reg [SLV_LLR_PER_BEAT-1:0] sel_keep_q;
-  wire [SLV_LLR_PER_BEAT*SRC_W-1:0] sel_src;
-  wire [SLV_LLR_PER_BEAT-1:0] sel_keep;
+  reg out_sel_valid_q;
+  reg [SLV_LANE_W-1:0] out_sel_lane_q;
+  reg [SLV_LLR_PER_BEAT*SRC_W-1:0] out_sel_src_q;
+  reg [SLV_LLR_PER_BEAT-1:0] out_sel_keep_q;
+  wire [SLV_LLR_PER_BEAT*SRC_W-1:0] out_sel_src;
+  wire [SLV_LLR_PER_BEAT-1:0] out_sel_keep;
 
-  reg beat_valid_q;
-  reg [SLV_AXIS_W-1:0] beat_data_q;
-  wire [SLV_AXIS_W-1:0] beat_data;
-  reg [BUF_W-1:0] beat_buf;
+  reg out_beat_valid_q;
+  reg [SLV_AXIS_W-1:0] out_beat_data_q;
+  wire [SLV_AXIS_W-1:0] out_beat_data;
+  reg [BUF_W-1:0] out_beat_buf;
 
-  wire [SLV_NUM_LANE*BUF_W-1:0] lane_buf;
+  wire [SLV_NUM_LANE*BUF_W-1:0] out_lane_buf;
   // capture strobes are compared with the lanes' valid flags by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [SLV_NUM_LANE*SLV_TILE_VEC-1:0] lane_capture;
+  wire [SLV_NUM_LANE*SLV_TILE_VEC-1:0] out_lane_capture;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar lane_idx;
@@ -157,15 +157,15 @@ module slv_output #(
       slv_output_lane #(
           .LLR_LAT(LLR_LAT)
       ) u_lane (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .out_time    (out_time_q),
-          .lane_start  (dsp_lane_start[lane_idx]),
-          .lane_vmask  (dsp_lane_desc[SLV_TD_VMASK_LSB+:SLV_TILE_VEC]),
-          .lane_mod    (dsp_lane_desc[SLV_TD_MOD_LSB+:SLV_MOD_W]),
-          .lane_llr    (lane_llr[lane_idx*SLV_LLR_VEC_W+:SLV_LLR_VEC_W]),
-          .lane_capture(lane_capture[lane_idx*SLV_TILE_VEC+:SLV_TILE_VEC]),
-          .lane_buf    (lane_buf[lane_idx*BUF_W+:BUF_W])
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .out_time        (out_time_q),
+          .out_lane_start  (dsp_lane_start[lane_idx]),
+          .out_lane_vmask  (dsp_lane_desc[SLV_TD_VMASK_LSB+:SLV_TILE_VEC]),
+          .out_lane_mod    (dsp_lane_desc[SLV_TD_MOD_LSB+:SLV_MOD_W]),
+          .out_lane_llr    (lane_llr[lane_idx*SLV_LLR_VEC_W+:SLV_LLR_VEC_W]),
+          .out_lane_capture(out_lane_capture[lane_idx*SLV_TILE_VEC+:SLV_TILE_VEC]),
+          .out_lane_buf    (out_lane_buf[lane_idx*BUF_W+:BUF_W])
       );
     end
   endgenerate
@@ -173,130 +173,130 @@ module slv_output #(
   // tile schedule queue, in lane start order
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sched_in_valid_q <= 1'b0;
-      sched_in_lane_q  <= {SLV_LANE_W{1'b0}};
+      out_sched_in_valid_q <= 1'b0;
+      out_sched_in_lane_q  <= {SLV_LANE_W{1'b0}};
     end else begin
-      sched_in_valid_q <= |dsp_lane_start;
-      sched_in_lane_q  <= dsp_lane_start[2] ? 2'd2 : dsp_lane_start[1] ? 2'd1 : 2'd0;
+      out_sched_in_valid_q <= |dsp_lane_start;
+      out_sched_in_lane_q  <= dsp_lane_start[2] ? 2'd2 : dsp_lane_start[1] ? 2'd1 : 2'd0;
     end
   end
 
   always @(posedge clk) begin
     if (|dsp_lane_start) begin
-      sched_in_desc_q <= dsp_lane_desc;
+      out_sched_in_desc_q <= dsp_lane_desc;
     end
   end
 
   // beat count and llrs per vector get a cycle of their own
-  assign sched_in_layers = sched_in_desc_q[SLV_TD_LAYERS_LSB+:SLV_LAYERS_W];
-  assign sched_in_bits   = {1'b0, sched_in_desc_q[SLV_TD_MOD_LSB+:SLV_MOD_W], 1'b0} + 4'd2;
+  assign out_sched_in_layers = out_sched_in_desc_q[SLV_TD_LAYERS_LSB+:SLV_LAYERS_W];
+  assign out_sched_in_bits   = {1'b0, out_sched_in_desc_q[SLV_TD_MOD_LSB+:SLV_MOD_W], 1'b0} + 4'd2;
 
   slv_tile_beats u_tile_beats (
-      .tb_vmask (sched_in_desc_q[SLV_TD_VMASK_LSB+:SLV_TILE_VEC]),
-      .tb_layers(sched_in_layers),
-      .tb_mod   (sched_in_desc_q[SLV_TD_MOD_LSB+:SLV_MOD_W]),
-      .tb_beats (sched_in_beats),
-      .tb_llrs  (sched_in_llrs)
+      .tb_vmask (out_sched_in_desc_q[SLV_TD_VMASK_LSB+:SLV_TILE_VEC]),
+      .tb_layers(out_sched_in_layers),
+      .tb_mod   (out_sched_in_desc_q[SLV_TD_MOD_LSB+:SLV_MOD_W]),
+      .tb_beats (out_sched_in_beats),
+      .tb_llrs  (out_sched_in_llrs)
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sched_fig_valid_q <= 1'b0;
+      out_sched_fig_valid_q <= 1'b0;
     end else begin
-      sched_fig_valid_q <= sched_in_valid_q;
+      out_sched_fig_valid_q <= out_sched_in_valid_q;
     end
   end
 
   always @(posedge clk) begin
-    if (sched_in_valid_q) begin
-      sched_fig_lane_q <= sched_in_lane_q;
-      sched_fig_beats_q <= sched_in_beats;
-      sched_fig_llrs_q <= sched_in_llrs;
-      sched_fig_n1_q <= sched_in_layers * sched_in_bits;
-      sched_fig_eop_q <= sched_in_desc_q[SLV_TD_LAST_LSB];
-      sched_fig_deadline_q <= sched_in_desc_q[SLV_TD_DEADLINE_LSB+:SLV_DEADLINE_W];
-      sched_fig_user_q <= {
-        sched_in_desc_q[SLV_TD_ERASE_LSB],
-        sched_in_desc_q[SLV_TD_TIME_LSB+:SLV_TIME_W],
-        sched_in_desc_q[SLV_TD_SYM_LSB+:SLV_SYM_W],
-        sched_in_desc_q[SLV_TD_SLOT_LSB+:SLV_SLOT_W],
-        sched_in_desc_q[SLV_TD_RNTI_LSB+:SLV_RNTI_W]
+    if (out_sched_in_valid_q) begin
+      out_sched_fig_lane_q <= out_sched_in_lane_q;
+      out_sched_fig_beats_q <= out_sched_in_beats;
+      out_sched_fig_llrs_q <= out_sched_in_llrs;
+      out_sched_fig_n1_q <= out_sched_in_layers * out_sched_in_bits;
+      out_sched_fig_eop_q <= out_sched_in_desc_q[SLV_TD_LAST_LSB];
+      out_sched_fig_deadline_q <= out_sched_in_desc_q[SLV_TD_DEADLINE_LSB+:SLV_DEADLINE_W];
+      out_sched_fig_user_q <= {
+        out_sched_in_desc_q[SLV_TD_ERASE_LSB],
+        out_sched_in_desc_q[SLV_TD_TIME_LSB+:SLV_TIME_W],
+        out_sched_in_desc_q[SLV_TD_SYM_LSB+:SLV_SYM_W],
+        out_sched_in_desc_q[SLV_TD_SLOT_LSB+:SLV_SLOT_W],
+        out_sched_in_desc_q[SLV_TD_RNTI_LSB+:SLV_RNTI_W]
       };
     end
   end
 
-  assign sched_push = sched_fig_valid_q;
-  assign sched_push_beats = sched_fig_beats_q;
-  assign sched_push_n2 = {sched_fig_n1_q[N_W-2:0], 1'b0};
+  assign out_sched_push = out_sched_fig_valid_q;
+  assign out_sched_push_beats = out_sched_fig_beats_q;
+  assign out_sched_push_n2 = {out_sched_fig_n1_q[N_W-2:0], 1'b0};
 
-  assign sched_wr_idx = sched_wr_ptr_q[SCHED_AW-1:0];
-  assign sched_rd_idx = sched_rd_ptr_q[SCHED_AW-1:0];
-  assign sched_head_valid = sched_wr_ptr_q != sched_rd_ptr_q;
+  assign out_sched_wr_idx = out_sched_wr_ptr_q[SCHED_AW-1:0];
+  assign out_sched_rd_idx = out_sched_rd_ptr_q[SCHED_AW-1:0];
+  assign out_sched_head_valid = out_sched_wr_ptr_q != out_sched_rd_ptr_q;
 
   // a tile's window starts at a fixed age less its beat count, so every window ends at the same age
   // the queue is written two cycles after the start, hence the offset two short
   always @(posedge clk) begin
-    if (sched_push) begin
-      sched_lane_q[sched_wr_idx] <= sched_fig_lane_q;
-      sched_start_q[sched_wr_idx] <= out_time_q + WIN_START_OFFSET
-          - {{(TIME_W - SLV_BEATS_W) {1'b0}}, sched_push_beats};
-      sched_beats_q[sched_wr_idx] <= sched_push_beats;
-      sched_n1_q[sched_wr_idx] <= sched_fig_n1_q;
-      sched_n2_q[sched_wr_idx] <= sched_push_n2;
-      sched_n3_q[sched_wr_idx] <= sched_fig_n1_q + sched_push_n2;
-      sched_llrs_q[sched_wr_idx] <= sched_fig_llrs_q;
-      sched_user_q[sched_wr_idx] <= sched_fig_user_q;
-      sched_eop_q[sched_wr_idx] <= sched_fig_eop_q;
-      sched_deadline_q[sched_wr_idx] <= sched_fig_deadline_q;
+    if (out_sched_push) begin
+      out_sched_lane_q[out_sched_wr_idx] <= out_sched_fig_lane_q;
+      out_sched_start_q[out_sched_wr_idx] <= out_time_q + WIN_START_OFFSET
+          - {{(TIME_W - SLV_BEATS_W) {1'b0}}, out_sched_push_beats};
+      out_sched_beats_q[out_sched_wr_idx] <= out_sched_push_beats;
+      out_sched_n1_q[out_sched_wr_idx] <= out_sched_fig_n1_q;
+      out_sched_n2_q[out_sched_wr_idx] <= out_sched_push_n2;
+      out_sched_n3_q[out_sched_wr_idx] <= out_sched_fig_n1_q + out_sched_push_n2;
+      out_sched_llrs_q[out_sched_wr_idx] <= out_sched_fig_llrs_q;
+      out_sched_user_q[out_sched_wr_idx] <= out_sched_fig_user_q;
+      out_sched_eop_q[out_sched_wr_idx] <= out_sched_fig_eop_q;
+      out_sched_deadline_q[out_sched_wr_idx] <= out_sched_fig_deadline_q;
     end
   end
 
-  assign win_go = sched_head_valid && sched_start_q[sched_rd_idx] == out_time_q;
+  assign out_win_go = out_sched_head_valid && out_sched_start_q[out_sched_rd_idx] == out_time_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sched_wr_ptr_q <= {(SCHED_AW + 1) {1'b0}};
-      sched_rd_ptr_q <= {(SCHED_AW + 1) {1'b0}};
+      out_sched_wr_ptr_q <= {(SCHED_AW + 1) {1'b0}};
+      out_sched_rd_ptr_q <= {(SCHED_AW + 1) {1'b0}};
     end else begin
-      if (sched_push) begin
-        sched_wr_ptr_q <= sched_wr_ptr_q + 1'b1;
+      if (out_sched_push) begin
+        out_sched_wr_ptr_q <= out_sched_wr_ptr_q + 1'b1;
       end
-      if (win_go) begin
-        sched_rd_ptr_q <= sched_rd_ptr_q + 1'b1;
+      if (out_win_go) begin
+        out_sched_rd_ptr_q <= out_sched_rd_ptr_q + 1'b1;
       end
     end
   end
 
   // window stage, one beat per cycle
-  assign win_more = win_valid_q && win_beat_q != win_beats_q - 1'b1;
+  assign out_win_more = out_win_valid_q && out_win_beat_q != out_win_beats_q - 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      win_valid_q <= 1'b0;
-      win_beat_q  <= {SLV_BEATS_W{1'b0}};
+      out_win_valid_q <= 1'b0;
+      out_win_beat_q  <= {SLV_BEATS_W{1'b0}};
     end else begin
-      if (win_go) begin
-        win_valid_q <= sched_beats_q[sched_rd_idx] != {SLV_BEATS_W{1'b0}};
-        win_beat_q  <= {SLV_BEATS_W{1'b0}};
-      end else if (win_more) begin
-        win_beat_q <= win_beat_q + 1'b1;
+      if (out_win_go) begin
+        out_win_valid_q <= out_sched_beats_q[out_sched_rd_idx] != {SLV_BEATS_W{1'b0}};
+        out_win_beat_q  <= {SLV_BEATS_W{1'b0}};
+      end else if (out_win_more) begin
+        out_win_beat_q <= out_win_beat_q + 1'b1;
       end else begin
-        win_valid_q <= 1'b0;
+        out_win_valid_q <= 1'b0;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (win_go) begin
-      win_beats_q <= sched_beats_q[sched_rd_idx];
-      win_lane_q <= sched_lane_q[sched_rd_idx];
-      win_n1_q <= sched_n1_q[sched_rd_idx];
-      win_n2_q <= sched_n2_q[sched_rd_idx];
-      win_n3_q <= sched_n3_q[sched_rd_idx];
-      win_llrs_q <= sched_llrs_q[sched_rd_idx];
-      win_user_q <= sched_user_q[sched_rd_idx];
-      win_eop_q <= sched_eop_q[sched_rd_idx];
-      win_deadline_q <= sched_deadline_q[sched_rd_idx];
+    if (out_win_go) begin
+      out_win_beats_q <= out_sched_beats_q[out_sched_rd_idx];
+      out_win_lane_q <= out_sched_lane_q[out_sched_rd_idx];
+      out_win_n1_q <= out_sched_n1_q[out_sched_rd_idx];
+      out_win_n2_q <= out_sched_n2_q[out_sched_rd_idx];
+      out_win_n3_q <= out_sched_n3_q[out_sched_rd_idx];
+      out_win_llrs_q <= out_sched_llrs_q[out_sched_rd_idx];
+      out_win_user_q <= out_sched_user_q[out_sched_rd_idx];
+      out_win_eop_q <= out_sched_eop_q[out_sched_rd_idx];
+      out_win_deadline_q <= out_sched_deadline_q[out_sched_rd_idx];
     end
   end
 
@@ -315,10 +315,10 @@ module slv_output #(
       wire ge3;
       reg [SRC_W-1:0] src;
 
-      assign index = {1'b0, win_beat_q[2:0], llr_idx[3:0]};
-      assign {ge1, rest1} = {1'b1, index} - {1'b0, 1'b0, win_n1_q};
-      assign {ge2, rest2} = {1'b1, index} - {1'b0, 1'b0, win_n2_q};
-      assign {ge3, rest3} = {1'b1, index} - {1'b0, 1'b0, win_n3_q};
+      assign index = {1'b0, out_win_beat_q[2:0], llr_idx[3:0]};
+      assign {ge1, rest1} = {1'b1, index} - {1'b0, 1'b0, out_win_n1_q};
+      assign {ge2, rest2} = {1'b1, index} - {1'b0, 1'b0, out_win_n2_q};
+      assign {ge3, rest3} = {1'b1, index} - {1'b0, 1'b0, out_win_n3_q};
 
       always @(*) begin
         if (ge3) begin
@@ -332,57 +332,57 @@ module slv_output #(
         end
       end
 
-      assign sel_src[llr_idx*SRC_W+:SRC_W] = src;
-      assign sel_keep[llr_idx] = index < win_llrs_q;
+      assign out_sel_src[llr_idx*SRC_W+:SRC_W] = src;
+      assign out_sel_keep[llr_idx] = index < out_win_llrs_q;
     end
   endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sel_valid_q <= 1'b0;
+      out_sel_valid_q <= 1'b0;
     end else begin
-      sel_valid_q <= win_valid_q;
+      out_sel_valid_q <= out_win_valid_q;
     end
   end
 
   always @(posedge clk) begin
-    if (win_valid_q) begin
-      sel_lane_q <= win_lane_q;
-      sel_src_q  <= sel_src;
-      sel_keep_q <= sel_keep;
+    if (out_win_valid_q) begin
+      out_sel_lane_q <= out_win_lane_q;
+      out_sel_src_q  <= out_sel_src;
+      out_sel_keep_q <= out_sel_keep;
     end
   end
 
   // the side queue entry is written while the first beat is formed
-  assign win_side_push = win_valid_q && win_beat_q == {SLV_BEATS_W{1'b0}};
+  assign out_win_side_push = out_win_valid_q && out_win_beat_q == {SLV_BEATS_W{1'b0}};
 
   // mux stage
   always @(*) begin
-    case (sel_lane_q)
-      2'd1: beat_buf = lane_buf[BUF_W+:BUF_W];
-      2'd2: beat_buf = lane_buf[2*BUF_W+:BUF_W];
-      default: beat_buf = lane_buf[0+:BUF_W];
+    case (out_sel_lane_q)
+      2'd1: out_beat_buf = out_lane_buf[BUF_W+:BUF_W];
+      2'd2: out_beat_buf = out_lane_buf[2*BUF_W+:BUF_W];
+      default: out_beat_buf = out_lane_buf[0+:BUF_W];
     endcase
   end
 
   generate
     for (llr_idx = 0; llr_idx < SLV_LLR_PER_BEAT; llr_idx = llr_idx + 1) begin : g_mux
-      assign beat_data[llr_idx*SLV_LLR_W+:SLV_LLR_W] = sel_keep_q[llr_idx] ?
-          beat_buf[sel_src_q[llr_idx*SRC_W+:SRC_W]*SLV_LLR_W+:SLV_LLR_W] : {SLV_LLR_W{1'b0}};
+      assign out_beat_data[llr_idx*SLV_LLR_W+:SLV_LLR_W] = out_sel_keep_q[llr_idx] ?
+          out_beat_buf[out_sel_src_q[llr_idx*SRC_W+:SRC_W]*SLV_LLR_W+:SLV_LLR_W] : {SLV_LLR_W{1'b0}};
     end
   endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_valid_q <= 1'b0;
+      out_beat_valid_q <= 1'b0;
     end else begin
-      beat_valid_q <= sel_valid_q;
+      out_beat_valid_q <= out_sel_valid_q;
     end
   end
 
   always @(posedge clk) begin
-    if (sel_valid_q) begin
-      beat_data_q <= beat_data;
+    if (out_sel_valid_q) begin
+      out_beat_data_q <= out_beat_data;
     end
   end
 
@@ -393,25 +393,25 @@ module slv_output #(
       .SIDE_DEPTH(SIDE_DEPTH),
       .SIDE_AW   (SIDE_AW)
   ) u_port (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .port_en       (port_en),
-      .wr_valid      (beat_valid_q),
-      .wr_data       (beat_data_q),
-      .side_push     (win_side_push),
-      .side_user     (win_user_q),
-      .side_beats    (win_beats_q),
-      .side_last_llrs(win_llrs_q[3:0]),
-      .side_eop      (win_eop_q),
-      .side_deadline (win_deadline_q),
-      .m_llr_tvalid  (m_llr_tvalid),
-      .m_llr_tready  (m_llr_tready),
-      .m_llr_tdata   (m_llr_tdata),
-      .m_llr_tkeep   (m_llr_tkeep),
-      .m_llr_tlast   (m_llr_tlast),
-      .m_llr_tuser   (m_llr_tuser),
-      .out_beat_ret  (out_beat_ret),
-      .out_tile_ret  (out_tile_ret)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .out_port_en       (port_en),
+      .out_wr_valid      (out_beat_valid_q),
+      .out_wr_data       (out_beat_data_q),
+      .out_side_push     (out_win_side_push),
+      .out_side_user     (out_win_user_q),
+      .out_side_beats    (out_win_beats_q),
+      .out_side_last_llrs(out_win_llrs_q[3:0]),
+      .out_side_eop      (out_win_eop_q),
+      .out_side_deadline (out_win_deadline_q),
+      .m_llr_tvalid      (m_llr_tvalid),
+      .m_llr_tready      (m_llr_tready),
+      .m_llr_tdata       (m_llr_tdata),
+      .m_llr_tkeep       (m_llr_tkeep),
+      .m_llr_tlast       (m_llr_tlast),
+      .m_llr_tuser       (m_llr_tuser),
+      .out_beat_ret      (out_beat_ret),
+      .out_tile_ret      (out_tile_ret)
   );
 
 endmodule

@@ -4,12 +4,12 @@ module slv_output_lane #(
     clk,
     rst_n,
     out_time,
-    lane_start,
-    lane_vmask,
-    lane_mod,
-    lane_llr,
-    lane_capture,
-    lane_buf
+    out_lane_start,
+    out_lane_vmask,
+    out_lane_mod,
+    out_lane_llr,
+    out_lane_capture,
+    out_lane_buf
 );
 
   // shared definitions, only some of which are used here
@@ -27,28 +27,28 @@ module slv_output_lane #(
   input wire clk;
   input wire rst_n;
   input wire [TIME_W-1:0] out_time;
-  input wire lane_start;
-  input wire [SLV_TILE_VEC-1:0] lane_vmask;
-  input wire [SLV_MOD_W-1:0] lane_mod;
-  input wire [SLV_LLR_VEC_W-1:0] lane_llr;
-  output wire [SLV_TILE_VEC-1:0] lane_capture;
-  output wire [BUF_W-1:0] lane_buf;
+  input wire out_lane_start;
+  input wire [SLV_TILE_VEC-1:0] out_lane_vmask;
+  input wire [SLV_MOD_W-1:0] out_lane_mod;
+  input wire [SLV_LLR_VEC_W-1:0] out_lane_llr;
+  output wire [SLV_TILE_VEC-1:0] out_lane_capture;
+  output wire [BUF_W-1:0] out_lane_buf;
 
-  reg [TIME_W-1:0] lane_time_q[0:QUEUE_DEPTH-1];
-  reg [SLV_TILE_VEC-1:0] lane_vmask_q[0:QUEUE_DEPTH-1];
-  reg [SLV_MOD_W-1:0] lane_mod_q[0:QUEUE_DEPTH-1];
-  reg [QUEUE_AW:0] lane_wr_ptr_q;
-  reg [QUEUE_AW:0] lane_rd_ptr_q;
-  reg [SLOT_W-1:0] lane_slot_q[0:SLV_TILE_VEC-1];
+  reg [TIME_W-1:0] out_lane_time_q[0:QUEUE_DEPTH-1];
+  reg [SLV_TILE_VEC-1:0] out_lane_vmask_q[0:QUEUE_DEPTH-1];
+  reg [SLV_MOD_W-1:0] out_lane_mod_q[0:QUEUE_DEPTH-1];
+  reg [QUEUE_AW:0] out_lane_wr_ptr_q;
+  reg [QUEUE_AW:0] out_lane_rd_ptr_q;
+  reg [SLOT_W-1:0] out_lane_slot_q[0:SLV_TILE_VEC-1];
 
-  wire lane_head_valid;
-  wire [TIME_W-1:0] lane_age;
-  wire [SLV_TILE_VEC-1:0] lane_head_vmask;
-  wire [SLV_MOD_W-1:0] lane_head_mod;
-  wire [SLV_LLR_VEC_N*SLV_LLR_W-1:0] lane_quant;
-  wire [SLOT_W-1:0] lane_packed;
-  wire lane_write;
-  reg [1:0] lane_rank;
+  wire out_lane_head_valid;
+  wire [TIME_W-1:0] out_lane_age;
+  wire [SLV_TILE_VEC-1:0] out_lane_head_vmask;
+  wire [SLV_MOD_W-1:0] out_lane_head_mod;
+  wire [SLV_LLR_VEC_N*SLV_LLR_W-1:0] out_lane_quant;
+  wire [SLOT_W-1:0] out_lane_packed;
+  wire out_lane_write;
+  reg [1:0] out_lane_rank;
 
   genvar llr_idx;
   genvar vec_idx;
@@ -56,38 +56,38 @@ module slv_output_lane #(
   integer vec_pos;
 
   // tile queue
-  assign lane_head_valid = lane_wr_ptr_q != lane_rd_ptr_q;
-  assign lane_age = out_time - lane_time_q[lane_rd_ptr_q[QUEUE_AW-1:0]];
-  assign lane_head_vmask = lane_vmask_q[lane_rd_ptr_q[QUEUE_AW-1:0]];
-  assign lane_head_mod = lane_mod_q[lane_rd_ptr_q[QUEUE_AW-1:0]];
+  assign out_lane_head_valid = out_lane_wr_ptr_q != out_lane_rd_ptr_q;
+  assign out_lane_age = out_time - out_lane_time_q[out_lane_rd_ptr_q[QUEUE_AW-1:0]];
+  assign out_lane_head_vmask = out_lane_vmask_q[out_lane_rd_ptr_q[QUEUE_AW-1:0]];
+  assign out_lane_head_mod = out_lane_mod_q[out_lane_rd_ptr_q[QUEUE_AW-1:0]];
 
   generate
     for (vec_idx = 0; vec_idx < SLV_TILE_VEC; vec_idx = vec_idx + 1) begin : g_capture
       localparam integer VEC_AGE_FULL = LLR_LAT + vec_idx * SLV_VEC_PERIOD;
       localparam [TIME_W-1:0] VEC_AGE = VEC_AGE_FULL[TIME_W-1:0];
-      assign lane_capture[vec_idx] = lane_head_valid && lane_age == VEC_AGE;
+      assign out_lane_capture[vec_idx] = out_lane_head_valid && out_lane_age == VEC_AGE;
     end
   endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_wr_ptr_q <= {(QUEUE_AW + 1) {1'b0}};
-      lane_rd_ptr_q <= {(QUEUE_AW + 1) {1'b0}};
+      out_lane_wr_ptr_q <= {(QUEUE_AW + 1) {1'b0}};
+      out_lane_rd_ptr_q <= {(QUEUE_AW + 1) {1'b0}};
     end else begin
-      if (lane_start) begin
-        lane_wr_ptr_q <= lane_wr_ptr_q + 1'b1;
+      if (out_lane_start) begin
+        out_lane_wr_ptr_q <= out_lane_wr_ptr_q + 1'b1;
       end
-      if (lane_capture[SLV_TILE_VEC-1]) begin
-        lane_rd_ptr_q <= lane_rd_ptr_q + 1'b1;
+      if (out_lane_capture[SLV_TILE_VEC-1]) begin
+        out_lane_rd_ptr_q <= out_lane_rd_ptr_q + 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (lane_start) begin
-      lane_time_q[lane_wr_ptr_q[QUEUE_AW-1:0]]  <= out_time;
-      lane_vmask_q[lane_wr_ptr_q[QUEUE_AW-1:0]] <= lane_vmask;
-      lane_mod_q[lane_wr_ptr_q[QUEUE_AW-1:0]]   <= lane_mod;
+    if (out_lane_start) begin
+      out_lane_time_q[out_lane_wr_ptr_q[QUEUE_AW-1:0]]  <= out_time;
+      out_lane_vmask_q[out_lane_wr_ptr_q[QUEUE_AW-1:0]] <= out_lane_vmask;
+      out_lane_mod_q[out_lane_wr_ptr_q[QUEUE_AW-1:0]]   <= out_lane_mod;
     end
   end
 
@@ -101,10 +101,10 @@ module slv_output_lane #(
       wire signed [QUANT_W-1:0] llr_shift;
 
       assign llr_round = {
-        lane_llr[(llr_idx+1)*SLV_LLR_INT_W-1], lane_llr[llr_idx*SLV_LLR_INT_W+:SLV_LLR_INT_W]
+        out_lane_llr[(llr_idx+1)*SLV_LLR_INT_W-1], out_lane_llr[llr_idx*SLV_LLR_INT_W+:SLV_LLR_INT_W]
       } + 14'sd16;
       assign llr_shift = llr_round[SLV_LLR_INT_W:5];
-      assign lane_quant[llr_idx*SLV_LLR_W+:SLV_LLR_W] =
+      assign out_lane_quant[llr_idx*SLV_LLR_W+:SLV_LLR_W] =
           (llr_shift > 9'sd127) ? 8'sd127 :
           (llr_shift < -9'sd127) ? -8'sd127 : llr_shift[SLV_LLR_W-1:0];
     end
@@ -124,43 +124,44 @@ module slv_output_lane #(
 
       // positions past the last layer are never read
       always @(*) begin
-        case (lane_head_mod)
-          SLV_MOD_QPSK: packed_llr = HAS_QPSK[0] ? lane_quant[SRC_QPSK*SLV_LLR_W+:SLV_LLR_W] : 8'd0;
+        case (out_lane_head_mod)
+          SLV_MOD_QPSK:
+          packed_llr = HAS_QPSK[0] ? out_lane_quant[SRC_QPSK*SLV_LLR_W+:SLV_LLR_W] : 8'd0;
           SLV_MOD_QAM16:
-          packed_llr = HAS_QAM16[0] ? lane_quant[SRC_QAM16*SLV_LLR_W+:SLV_LLR_W] : 8'd0;
+          packed_llr = HAS_QAM16[0] ? out_lane_quant[SRC_QAM16*SLV_LLR_W+:SLV_LLR_W] : 8'd0;
           SLV_MOD_QAM64:
-          packed_llr = HAS_QAM64[0] ? lane_quant[SRC_QAM64*SLV_LLR_W+:SLV_LLR_W] : 8'd0;
-          default: packed_llr = lane_quant[SRC_QAM256*SLV_LLR_W+:SLV_LLR_W];
+          packed_llr = HAS_QAM64[0] ? out_lane_quant[SRC_QAM64*SLV_LLR_W+:SLV_LLR_W] : 8'd0;
+          default: packed_llr = out_lane_quant[SRC_QAM256*SLV_LLR_W+:SLV_LLR_W];
         endcase
       end
 
-      assign lane_packed[llr_idx*SLV_LLR_W+:SLV_LLR_W] = packed_llr;
+      assign out_lane_packed[llr_idx*SLV_LLR_W+:SLV_LLR_W] = packed_llr;
     end
   endgenerate
 
   // valid vectors are stored by rank so the tile reads densely
-  assign lane_write = |(lane_capture & lane_head_vmask);
+  assign out_lane_write = |(out_lane_capture & out_lane_head_vmask);
 
   always @(*) begin
-    lane_rank = 2'd0;
+    out_lane_rank = 2'd0;
     for (bit_idx = 0; bit_idx < SLV_TILE_VEC; bit_idx = bit_idx + 1) begin
       for (vec_pos = bit_idx + 1; vec_pos < SLV_TILE_VEC; vec_pos = vec_pos + 1) begin
-        if (lane_capture[vec_pos] && lane_head_vmask[bit_idx]) begin
-          lane_rank = lane_rank + 2'd1;
+        if (out_lane_capture[vec_pos] && out_lane_head_vmask[bit_idx]) begin
+          out_lane_rank = out_lane_rank + 2'd1;
         end
       end
     end
   end
 
   always @(posedge clk) begin
-    if (lane_write) begin
-      lane_slot_q[lane_rank] <= lane_packed;
+    if (out_lane_write) begin
+      out_lane_slot_q[out_lane_rank] <= out_lane_packed;
     end
   end
 
   generate
     for (vec_idx = 0; vec_idx < SLV_TILE_VEC; vec_idx = vec_idx + 1) begin : g_buf
-      assign lane_buf[vec_idx*SLOT_W+:SLOT_W] = lane_slot_q[vec_idx];
+      assign out_lane_buf[vec_idx*SLOT_W+:SLOT_W] = out_lane_slot_q[vec_idx];
     end
   endgenerate
 

@@ -6,15 +6,15 @@ module slv_output_port #(
 ) (
     clk,
     rst_n,
-    port_en,
-    wr_valid,
-    wr_data,
-    side_push,
-    side_user,
-    side_beats,
-    side_last_llrs,
-    side_eop,
-    side_deadline,
+    out_port_en,
+    out_wr_valid,
+    out_wr_data,
+    out_side_push,
+    out_side_user,
+    out_side_beats,
+    out_side_last_llrs,
+    out_side_eop,
+    out_side_deadline,
     m_llr_tvalid,
     m_llr_tready,
     m_llr_tdata,
@@ -33,15 +33,15 @@ module slv_output_port #(
 
   input wire clk;
   input wire rst_n;
-  input wire port_en;
-  input wire wr_valid;
-  input wire [SLV_AXIS_W-1:0] wr_data;
-  input wire side_push;
-  input wire [SLV_LLR_USER_W-1:0] side_user;
-  input wire [SLV_BEATS_W-1:0] side_beats;
-  input wire [3:0] side_last_llrs;
-  input wire side_eop;
-  input wire [SLV_DEADLINE_W-1:0] side_deadline;
+  input wire out_port_en;
+  input wire out_wr_valid;
+  input wire [SLV_AXIS_W-1:0] out_wr_data;
+  input wire out_side_push;
+  input wire [SLV_LLR_USER_W-1:0] out_side_user;
+  input wire [SLV_BEATS_W-1:0] out_side_beats;
+  input wire [3:0] out_side_last_llrs;
+  input wire out_side_eop;
+  input wire [SLV_DEADLINE_W-1:0] out_side_deadline;
   output wire m_llr_tvalid;
   input wire m_llr_tready;
   output reg [SLV_AXIS_W-1:0] m_llr_tdata;
@@ -54,44 +54,44 @@ module slv_output_port #(
   localparam META_W = SLV_LLR_USER_W + SLV_KEEP_W + 2;
 
   // fifo
-  reg [FIFO_AW:0] port_wr_ptr_q;
-  reg [FIFO_AW:0] port_rd_ptr_q;
-  wire [SLV_AXIS_W-1:0] port_rdata;
-  wire port_fifo_ready;
-  wire port_re;
+  reg [FIFO_AW:0] out_port_wr_ptr_q;
+  reg [FIFO_AW:0] out_port_rd_ptr_q;
+  wire [SLV_AXIS_W-1:0] out_port_rdata;
+  wire out_port_fifo_ready;
+  wire out_port_re;
 
   // side queue
-  reg [SLV_LLR_USER_W-1:0] side_user_q[0:SIDE_DEPTH-1];
-  reg [SLV_BEATS_W-1:0] side_beats_q[0:SIDE_DEPTH-1];
-  reg [3:0] side_last_llrs_q[0:SIDE_DEPTH-1];
-  reg side_eop_q[0:SIDE_DEPTH-1];
+  reg [SLV_LLR_USER_W-1:0] out_side_user_q[0:SIDE_DEPTH-1];
+  reg [SLV_BEATS_W-1:0] out_side_beats_q[0:SIDE_DEPTH-1];
+  reg [3:0] out_side_last_llrs_q[0:SIDE_DEPTH-1];
+  reg out_side_eop_q[0:SIDE_DEPTH-1];
   // kept for the late-output check, which reads it from the side queue
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [SLV_DEADLINE_W-1:0] side_deadline_q[0:SIDE_DEPTH-1];
+  reg [SLV_DEADLINE_W-1:0] out_side_deadline_q[0:SIDE_DEPTH-1];
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [SIDE_AW:0] side_wr_ptr_q;
-  reg [SIDE_AW:0] side_rd_ptr_q;
-  reg [SIDE_AW:0] side_pop_ptr_q;
-  reg [SLV_BEATS_W-1:0] port_rd_beat_q;
+  reg [SIDE_AW:0] out_side_wr_ptr_q;
+  reg [SIDE_AW:0] out_side_rd_ptr_q;
+  reg [SIDE_AW:0] out_side_pop_ptr_q;
+  reg [SLV_BEATS_W-1:0] out_port_rd_beat_q;
 
   // read pipeline and output registers
-  wire [SIDE_AW-1:0] side_rd_idx;
-  wire port_rd_end;
-  wire [SLV_KEEP_W-1:0] port_rd_keep;
-  wire [META_W-1:0] port_rd_meta;
-  reg port_pend_q;
-  reg [META_W-1:0] port_pend_meta_q;
-  reg port_out_valid_q;
-  reg port_out_end_q;
-  reg port_skid_valid_q;
-  reg [SLV_AXIS_W-1:0] port_skid_data_q;
-  reg [META_W-1:0] port_skid_meta_q;
-  wire port_pop;
-  wire [1:0] port_held;
-  wire [META_W-1:0] port_load_meta;
-  wire [SLV_AXIS_W-1:0] port_load_data;
-  wire port_load_from_skid;
-  wire port_out_free;
+  wire [SIDE_AW-1:0] out_side_rd_idx;
+  wire out_port_rd_end;
+  wire [SLV_KEEP_W-1:0] out_port_rd_keep;
+  wire [META_W-1:0] out_port_rd_meta;
+  reg out_port_pend_q;
+  reg [META_W-1:0] out_port_pend_meta_q;
+  reg out_port_valid_q;
+  reg out_port_end_q;
+  reg out_port_skid_valid_q;
+  reg [SLV_AXIS_W-1:0] out_port_skid_data_q;
+  reg [META_W-1:0] out_port_skid_meta_q;
+  wire out_port_pop;
+  wire [1:0] out_port_held;
+  wire [META_W-1:0] out_port_load_meta;
+  wire [SLV_AXIS_W-1:0] out_port_load_data;
+  wire out_port_load_from_skid;
+  wire out_port_free;
 
   // beat fifo in register-file macros
   slv_ram_1r1w #(
@@ -100,117 +100,120 @@ module slv_output_port #(
       .AW   (FIFO_AW)
   ) u_fifo (
       .clk  (clk),
-      .we   (wr_valid),
-      .waddr(port_wr_ptr_q[FIFO_AW-1:0]),
-      .wdata(wr_data),
-      .re   (port_re),
-      .raddr(port_rd_ptr_q[FIFO_AW-1:0]),
-      .rdata(port_rdata)
+      .we   (out_wr_valid),
+      .waddr(out_port_wr_ptr_q[FIFO_AW-1:0]),
+      .wdata(out_wr_data),
+      .re   (out_port_re),
+      .raddr(out_port_rd_ptr_q[FIFO_AW-1:0]),
+      .rdata(out_port_rdata)
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      port_wr_ptr_q <= {(FIFO_AW + 1) {1'b0}};
-      port_rd_ptr_q <= {(FIFO_AW + 1) {1'b0}};
+      out_port_wr_ptr_q <= {(FIFO_AW + 1) {1'b0}};
+      out_port_rd_ptr_q <= {(FIFO_AW + 1) {1'b0}};
     end else begin
-      if (wr_valid) begin
-        port_wr_ptr_q <= port_wr_ptr_q + 1'b1;
+      if (out_wr_valid) begin
+        out_port_wr_ptr_q <= out_port_wr_ptr_q + 1'b1;
       end
-      if (port_re) begin
-        port_rd_ptr_q <= port_rd_ptr_q + 1'b1;
+      if (out_port_re) begin
+        out_port_rd_ptr_q <= out_port_rd_ptr_q + 1'b1;
       end
     end
   end
 
   // side queue
   always @(posedge clk) begin
-    if (side_push) begin
-      side_user_q[side_wr_ptr_q[SIDE_AW-1:0]] <= side_user;
-      side_beats_q[side_wr_ptr_q[SIDE_AW-1:0]] <= side_beats;
-      side_last_llrs_q[side_wr_ptr_q[SIDE_AW-1:0]] <= side_last_llrs;
-      side_eop_q[side_wr_ptr_q[SIDE_AW-1:0]] <= side_eop;
-      side_deadline_q[side_wr_ptr_q[SIDE_AW-1:0]] <= side_deadline;
+    if (out_side_push) begin
+      out_side_user_q[out_side_wr_ptr_q[SIDE_AW-1:0]] <= out_side_user;
+      out_side_beats_q[out_side_wr_ptr_q[SIDE_AW-1:0]] <= out_side_beats;
+      out_side_last_llrs_q[out_side_wr_ptr_q[SIDE_AW-1:0]] <= out_side_last_llrs;
+      out_side_eop_q[out_side_wr_ptr_q[SIDE_AW-1:0]] <= out_side_eop;
+      out_side_deadline_q[out_side_wr_ptr_q[SIDE_AW-1:0]] <= out_side_deadline;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      side_wr_ptr_q  <= {(SIDE_AW + 1) {1'b0}};
-      side_rd_ptr_q  <= {(SIDE_AW + 1) {1'b0}};
-      side_pop_ptr_q <= {(SIDE_AW + 1) {1'b0}};
-      port_rd_beat_q <= {SLV_BEATS_W{1'b0}};
+      out_side_wr_ptr_q  <= {(SIDE_AW + 1) {1'b0}};
+      out_side_rd_ptr_q  <= {(SIDE_AW + 1) {1'b0}};
+      out_side_pop_ptr_q <= {(SIDE_AW + 1) {1'b0}};
+      out_port_rd_beat_q <= {SLV_BEATS_W{1'b0}};
     end else begin
-      if (side_push) begin
-        side_wr_ptr_q <= side_wr_ptr_q + 1'b1;
+      if (out_side_push) begin
+        out_side_wr_ptr_q <= out_side_wr_ptr_q + 1'b1;
       end
-      if (port_re) begin
-        if (port_rd_end) begin
-          side_rd_ptr_q  <= side_rd_ptr_q + 1'b1;
-          port_rd_beat_q <= {SLV_BEATS_W{1'b0}};
+      if (out_port_re) begin
+        if (out_port_rd_end) begin
+          out_side_rd_ptr_q  <= out_side_rd_ptr_q + 1'b1;
+          out_port_rd_beat_q <= {SLV_BEATS_W{1'b0}};
         end else begin
-          port_rd_beat_q <= port_rd_beat_q + 1'b1;
+          out_port_rd_beat_q <= out_port_rd_beat_q + 1'b1;
         end
       end
       if (out_tile_ret) begin
-        side_pop_ptr_q <= side_pop_ptr_q + 1'b1;
+        out_side_pop_ptr_q <= out_side_pop_ptr_q + 1'b1;
       end
     end
   end
 
   // beat fields, formed as the beat is read
-  assign side_rd_idx = side_rd_ptr_q[SIDE_AW-1:0];
-  assign port_rd_end = port_rd_beat_q == side_beats_q[side_rd_idx] - 1'b1;
-  assign port_rd_keep = (!port_rd_end || side_last_llrs_q[side_rd_idx] == 4'd0) ?
-      {SLV_KEEP_W{1'b1}} : ~({SLV_KEEP_W{1'b1}} << side_last_llrs_q[side_rd_idx]);
-  assign port_rd_meta = {
-    port_rd_end, port_rd_end & side_eop_q[side_rd_idx], port_rd_keep, side_user_q[side_rd_idx]
+  assign out_side_rd_idx = out_side_rd_ptr_q[SIDE_AW-1:0];
+  assign out_port_rd_end = out_port_rd_beat_q == out_side_beats_q[out_side_rd_idx] - 1'b1;
+  assign out_port_rd_keep = (!out_port_rd_end || out_side_last_llrs_q[out_side_rd_idx] == 4'd0) ?
+      {SLV_KEEP_W{1'b1}} : ~({SLV_KEEP_W{1'b1}} << out_side_last_llrs_q[out_side_rd_idx]);
+  assign out_port_rd_meta = {
+    out_port_rd_end,
+    out_port_rd_end & out_side_eop_q[out_side_rd_idx],
+    out_port_rd_keep,
+    out_side_user_q[out_side_rd_idx]
   };
 
   // prefetch into the output register and one skid register
-  assign port_pop = m_llr_tvalid & m_llr_tready;
-  assign port_held = {1'b0, port_out_valid_q} + {1'b0, port_skid_valid_q} + {1'b0, port_pend_q}
-      - {1'b0, port_pop};
-  assign port_fifo_ready = port_wr_ptr_q != port_rd_ptr_q;
-  assign port_re = port_fifo_ready && port_held < 2'd2;
+  assign out_port_pop = m_llr_tvalid & m_llr_tready;
+  assign out_port_held = {1'b0, out_port_valid_q} + {1'b0, out_port_skid_valid_q} + {1'b0, out_port_pend_q}
+      - {1'b0, out_port_pop};
+  assign out_port_fifo_ready = out_port_wr_ptr_q != out_port_rd_ptr_q;
+  assign out_port_re = out_port_fifo_ready && out_port_held < 2'd2;
 
-  assign port_out_free = !port_out_valid_q || port_pop;
-  assign port_load_from_skid = port_skid_valid_q;
-  assign port_load_data = port_load_from_skid ? port_skid_data_q : port_rdata;
-  assign port_load_meta = port_load_from_skid ? port_skid_meta_q : port_pend_meta_q;
+  assign out_port_free = !out_port_valid_q || out_port_pop;
+  assign out_port_load_from_skid = out_port_skid_valid_q;
+  assign out_port_load_data = out_port_load_from_skid ? out_port_skid_data_q : out_port_rdata;
+  assign out_port_load_meta = out_port_load_from_skid ? out_port_skid_meta_q : out_port_pend_meta_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      port_pend_q <= 1'b0;
-      port_out_valid_q <= 1'b0;
-      port_skid_valid_q <= 1'b0;
+      out_port_pend_q <= 1'b0;
+      out_port_valid_q <= 1'b0;
+      out_port_skid_valid_q <= 1'b0;
     end else begin
-      port_pend_q <= port_re;
-      if (port_out_free) begin
-        port_out_valid_q  <= port_skid_valid_q | port_pend_q;
-        port_skid_valid_q <= port_skid_valid_q & port_pend_q;
-      end else if (port_pend_q) begin
-        port_skid_valid_q <= 1'b1;
+      out_port_pend_q <= out_port_re;
+      if (out_port_free) begin
+        out_port_valid_q <= out_port_skid_valid_q | out_port_pend_q;
+        out_port_skid_valid_q <= out_port_skid_valid_q & out_port_pend_q;
+      end else if (out_port_pend_q) begin
+        out_port_skid_valid_q <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (port_re) begin
-      port_pend_meta_q <= port_rd_meta;
+    if (out_port_re) begin
+      out_port_pend_meta_q <= out_port_rd_meta;
     end
-    if (port_out_free && (port_skid_valid_q || port_pend_q)) begin
-      m_llr_tdata <= port_load_data;
-      {port_out_end_q, m_llr_tlast, m_llr_tkeep, m_llr_tuser} <= port_load_meta;
+    if (out_port_free && (out_port_skid_valid_q || out_port_pend_q)) begin
+      m_llr_tdata <= out_port_load_data;
+      {out_port_end_q, m_llr_tlast, m_llr_tkeep, m_llr_tuser} <= out_port_load_meta;
     end
-    if (port_pend_q && (port_skid_valid_q || !port_out_free)) begin
-      port_skid_data_q <= port_rdata;
-      port_skid_meta_q <= port_pend_meta_q;
+    if (out_port_pend_q && (out_port_skid_valid_q || !out_port_free)) begin
+      out_port_skid_data_q <= out_port_rdata;
+      out_port_skid_meta_q <= out_port_pend_meta_q;
     end
   end
 
   // llr stream and credit returns
-  assign m_llr_tvalid = port_out_valid_q & port_en;
-  assign out_beat_ret = port_pop;
-  assign out_tile_ret = port_pop & port_out_end_q;
+  assign m_llr_tvalid = out_port_valid_q & out_port_en;
+  assign out_beat_ret = out_port_pop;
+  assign out_tile_ret = out_port_pop & out_port_end_q;
 
 endmodule
