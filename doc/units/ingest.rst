@@ -259,9 +259,10 @@ Figures
    * - 273-PRB symbol at 8-cycle issue spacing, first beat to last issue
      - 6,547 cycles (819 tiles, 3 + 8 x 818)
      - ``full_band_rate``
-   * - synthesis of the unit alone, ASAP7 RVT slow corner, 800 ps port delays
-     - 6,396 cells, 1,509 registers, 2,713 ps met
-     - synthesis run by hand, outside the make targets
+   * - synthesis at the slow corner, layout estimate
+     - 6,362 cells, 1,509 registers, worst slack +21 ps on the port path
+       from ``s_re_tuser`` to ``ing_issue``, +852 ps between registers
+     - ``make synth SYNTH_TOP=slv_ingest``
 
 Verification
 ------------
@@ -287,7 +288,7 @@ completing beat, and that a commit is taken only with ``ing_commit_ok``.
      - Checks
      - Result
    * - ``selection_shapes``
-     - one slot of 14 symbols, 9 valid entries of many shapes with invalid
+     - seven symbols of a slot, 9 valid entries of many shapes with invalid
        entries between them, both DMRS modes, six invalid channel tiles
      - pass
    * - ``start_rules``

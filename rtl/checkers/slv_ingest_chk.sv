@@ -63,6 +63,11 @@ module slv_ingest_chk (
       ing_issue |-> (s_re_tvalid && s_re_tready && ing_in_sym_q && ing_sc_q[1:0] == 2'd3)
       || ing_erase_q);
 
+  a_issue_per_tile :
+  assert property (@(posedge clk) disable iff (!armed_q)
+      s_re_tvalid && s_re_tready && ing_in_sym_q && ing_sc_q[1:0] == 2'd3 && ing_pl_hit_q
+      |-> ing_issue);
+
   a_erase_no_beat :
   assert property (@(posedge clk) disable iff (!armed_q)
       ing_erase_issue |-> !(s_re_tvalid && s_re_tready));

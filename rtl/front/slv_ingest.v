@@ -215,7 +215,7 @@ module slv_ingest (
   wire ing_sym_beat = ing_accept && ing_in_sym_q;
   wire ing_tile_end = ing_sym_beat && (ing_pos == POS_LAST);
   wire ing_end_count = ing_sym_beat && ing_final;
-  wire ing_ee_index = port_en && s_re_tvalid && ing_in_sym_q && (ing_user_sym != ing_sym_q);
+  wire ing_ee_index = s_re_tvalid && ing_in_sym_q && (ing_user_sym != ing_sym_q);
   wire ing_ee_tlast = (ing_sym_beat && !ing_final && s_re_tlast) || (ing_start && s_re_tlast);
   wire ing_early_end = ing_ee_index || ing_ee_tlast;
 
@@ -344,7 +344,7 @@ module slv_ingest (
       ing_plan_go_q <= 1'b0;
       ing_look_go_q <= ing_plan_go_q && ing_plan_hit;
       if (ing_plan_go_q) begin
-        ing_plan_ok_q <= !ing_erase_q || ing_any;
+        ing_plan_ok_q <= 1'b1;
       end
       if (ing_look_go_q) begin
         ing_desc_ok_q <= 1'b1;

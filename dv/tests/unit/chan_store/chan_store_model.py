@@ -34,6 +34,7 @@ class ChanStoreModel:
         self.data = [{}, {}]
         self.nrec = [{}, {}]
         self.late_events = 0
+        self.retag_rows = []
         self.in_packet = False
         self.row = 0
         self.tile = 0
@@ -54,6 +55,7 @@ class ChanStoreModel:
     def retag(self):
         self.valid[self.wr].clear()
         self.tile_ok = False
+        self.retag_rows.append(self.row if self.in_packet else 0)
 
     def beat(self, tdata, tlast, tuser, wr_slot):
         sop = field(tuser, SOP_LSB, 1)

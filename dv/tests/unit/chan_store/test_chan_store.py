@@ -85,9 +85,10 @@ class ChanBench:
             commit = retag = 0
             if self.pulse == "commit":
                 commit = 1
-            elif self.pulse == "retag":
+            elif self.pulse in ("retag", "retag_same"):
                 retag = 1
-                self.wr_slot = (self.wr_slot + 1) % 256
+                if self.pulse == "retag":
+                    self.wr_slot = (self.wr_slot + 1) % 256
             self.pulse = None
             dut.tm_commit.value = commit
             dut.tm_wr_retag.value = retag
@@ -175,8 +176,8 @@ class ChanBench:
         self.pulse = "commit"
         await self.cycles(3)
 
-    async def retag(self):
-        self.pulse = "retag"
+    async def retag(self, same_slot=False):
+        self.pulse = "retag_same" if same_slot else "retag"
         await self.cycles(3)
 
     async def check_active_bank(self):
@@ -280,6 +281,17 @@ async def retag_and_swap_clear(dut):
     await bench.commit()
     valid = await bench.check_active_bank()
     assert valid == 0
+
+    # a retag that keeps the slot number, in the middle of a packet
+    await traffic(bench, [(4, 400, 40, 0x0400, bench.wr_slot)], pause_prob=0.0)
+    await bench.cycles(43)
+    await bench.retag(same_slot=True)
+    await bench.commit()
+    valid = await bench.check_active_bank()
+    lost = sorted(tile for tile in range(400, 440) if tile not in bench.model.valid[bench.model.act])
+    assert bench.model.retag_rows[-1] != 0, "the retag did not split a tile"
+    assert lost == list(range(400, 400 + len(lost))) and len(lost) < 40, f"tiles lost to the retag: {lost}"
+    assert valid == 40 - len(lost)
 
 
 @cocotb.test()

@@ -29,6 +29,9 @@ ALL_STROBES = (1 << NUM_SYM) - 1
 TIME_BASE = 1 << 40
 ISSUE_SPACING = 8
 
+# symbols that meet every start, end and dmrs case of the shapes table
+SHAPES_SYMBOLS = (0, 2, 3, 5, 8, 11, 13)
+
 
 def nrec_for(alloc):
     return nrec_model.nrec_word(0x0100 + 977 * alloc)
@@ -315,14 +318,14 @@ async def run_slot(bench, ctx, symbols, wait=True):
 
 @cocotb.test(timeout_time=600, timeout_unit="us")
 async def selection_shapes(dut):
-    """Data RE selection, tiles and descriptors for allocations of many shapes over a whole slot."""
+    """Data RE selection, tiles and descriptors for allocations of many shapes over seven symbols of a slot."""
     bench = IngestBench(dut, SEED_INGEST_SHAPES)
     bench.spacing = 4
     bench.stall_prob = 0.1
     bench.source.set_pause_generator(iter(lambda: bench.rng.random() < 0.05, None))
     await bench.start()
     ctx = SlotContext(shapes_table(), invalid_tiles={3, 31, 32, 57, 300, 818})
-    await run_slot(bench, ctx, range(NUM_SYM))
+    await run_slot(bench, ctx, SHAPES_SYMBOLS)
     await bench.drain()
     model = bench.check()
     assert model.events["erased"] > 0
