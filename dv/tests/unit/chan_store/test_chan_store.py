@@ -39,6 +39,8 @@ class ChanBench:
         self.late_pulses = 0
         self.port_en = 0
         self.rst_n = 0
+        self.port_en_cycle = 0
+        self.accept_cycles = []
         self.log = []
         self.prev_lookup = None
         self.lookup_log = []
@@ -76,6 +78,10 @@ class ChanBench:
             self.cycle += 1
             cycle = self.cycle
             dut.port_en.value = self.port_en
+            if self.port_en and not self.port_en_cycle:
+                self.port_en_cycle = cycle
+            elif not self.port_en:
+                self.port_en_cycle = 0
             if self.rst_n != int(dut.rst_n.value):
                 dut.rst_n.value = self.rst_n
                 if not self.rst_n:
@@ -115,6 +121,7 @@ class ChanBench:
                 expect_ready = self.port_en and not commit and not retag and not waits
                 assert int(dut.s_ch_tready.value) == int(bool(expect_ready)), f"tready rule broken at cycle {cycle}"
                 if int(dut.s_ch_tready.value):
+                    self.accept_cycles.append(cycle)
                     self.log.append(("beat", int(dut.s_ch_tdata.value), int(dut.s_ch_tlast.value), tuser,
                                      self.wr_slot))
             if commit:
@@ -307,11 +314,13 @@ async def reset_mid_packet(dut):
     bench.port_en = 0
     await bench.cycles(3)
     bench.rst_n = 1
-    await bench.cycles(2)
-    bench.port_en = 1
-    await bench.cycles(1)
     remainder = [(tdata, tuser & ~(1 << 38)) for tdata, tuser in long_packet[60:]]
     await bench.send(remainder)
+    await bench.cycles(2)
+    assert not bench.accept_cycles or bench.accept_cycles[-1] < bench.cycle - 4
+    bench.port_en = 1
+    await bench.cycles(3)
+    assert bench.accept_cycles[-3] == bench.port_en_cycle, "beat not taken in the first cycle after reset"
     await traffic(bench, [(1, 300, 2, 0x0200, slot)])
     await bench.commit()
     valid = await bench.check_active_bank()

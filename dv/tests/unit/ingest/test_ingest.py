@@ -45,6 +45,7 @@ class IngestBench:
         self.cycle = 0
         self.rst_n = 0
         self.port_en = 0
+        self.port_en_cycle = 0
 
         # timing controller stand-in
         self.act_valid = 0
@@ -126,6 +127,10 @@ class IngestBench:
             cycle = self.cycle
             dut.rst_n.value = self.rst_n
             dut.port_en.value = self.port_en
+            if self.port_en and not self.port_en_cycle:
+                self.port_en_cycle = cycle
+            elif not self.port_en:
+                self.port_en_cycle = 0
 
             # timing controller outputs for this cycle
             commit = int(self.pend_valid and self.prev_commit_ok and self.rst_n)
@@ -484,12 +489,15 @@ async def reset_mid_symbol(dut):
     bench.act_valid = bench.pend_valid = 0
     bench.act_ctx = None
     bench.seen = 0
-    await bench.cycles(2)
-    bench.port_en = 1
 
-    # the rest of the symbol is dropped up to its tlast
+    # the rest of the symbol is dropped up to its tlast, from the first cycle of port_en
     ctx_2 = SlotContext([make_entry(0x7002, 5, 3)])
     await bench.send(bench.symbol(ctx, 0, length=700))
+    await bench.cycles(2)
+    taken = len(bench.accept_cycles)
+    bench.port_en = 1
+    await bench.cycles(3)
+    assert bench.accept_cycles[taken] == bench.port_en_cycle, "beat not taken in the first cycle after reset"
     await bench.source.wait()
     bench.slot_strobe(ctx_2)
     await bench.strobes_done()
