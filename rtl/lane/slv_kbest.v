@@ -419,15 +419,22 @@ module slv_kbest (
   reg [SLV_PATH_W-1:0] kb_lane1_path;
   reg [SLV_PED_W-1:0] kb_lane1_ped;
 
+  reg [1:0] kb_flip_pick;
+
   always @(*) begin
+    case (kb_win_cycle)
+      4'd7: kb_flip_pick = 2'd0;
+      4'd8: kb_flip_pick = 2'd1;
+      default: kb_flip_pick = 2'd2;
+    endcase
     if (kb_win_cycle < SLV_KB_DISC_CYCLES) begin
       kb_lane1_valid = kb_co_valid[1];
       kb_lane1_path  = kb_co_path[1];
       kb_lane1_ped   = kb_co_ped[1];
     end else begin
-      kb_lane1_valid = kb_flip_valid_q[kb_win_cycle-SLV_KB_DISC_CYCLES];
-      kb_lane1_path  = kb_flip_cand_q[kb_win_cycle-SLV_KB_DISC_CYCLES];
-      kb_lane1_ped   = kb_flip_ped_q[kb_win_cycle-SLV_KB_DISC_CYCLES];
+      kb_lane1_valid = kb_flip_valid_q[kb_flip_pick];
+      kb_lane1_path  = kb_flip_cand_q[kb_flip_pick];
+      kb_lane1_ped   = kb_flip_ped_q[kb_flip_pick];
     end
   end
 

@@ -129,7 +129,10 @@ module slv_kbest_compl (
   assign cp_p0_s1 = kb_first_point(cp_ge_s1, cp_mod_s1);
 
   reg cp_valid_s2;
-  reg cp_tpar_s2;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // one column of R is used per level
+  reg [SLV_R_FLAT_W-1:0] cp_r_s2_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [SLV_PED_W-1:0] cp_ped_s2;
   reg cp_idle_s2;
   reg [SLV_PAM_W-1:0] cp_sym_s2;
@@ -145,7 +148,7 @@ module slv_kbest_compl (
   end
 
   always @(posedge clk) begin
-    cp_tpar_s2 <= cp_tpar_s1;
+    cp_r_s2_q  <= cp_cst_r[cp_tpar_s1*SLV_R_FLAT_W+:SLV_R_FLAT_W];
     cp_ped_s2  <= cp_ped_s1;
     cp_idle_s2 <= cp_idle_s1;
     cp_sym_s2  <= cp_idle_s1 ? {SLV_PAM_W{1'b0}} : kb_point_sym(cp_p0_s1);
@@ -160,7 +163,7 @@ module slv_kbest_compl (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [SLV_KB_C_FLAT_W-1:0] cp_c_next;
 
-  assign cp_r_s2 = cp_cst_r[cp_tpar_s2*SLV_R_FLAT_W+:SLV_R_FLAT_W];
+  assign cp_r_s2 = cp_r_s2_q;
 
   genvar i;
   generate

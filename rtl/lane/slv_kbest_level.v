@@ -122,7 +122,7 @@ module slv_kbest_level (
       .kc_mod      (lv_cst_mod)
   );
 
-  // arrival and pop phases
+  // arrival and pop phases, decoded a cycle ahead
   reg lv_arr_on;
   reg [SLV_KB_TAG_W-1:0] lv_arr_idx;
   reg lv_arr_bank;
@@ -133,34 +133,60 @@ module slv_kbest_level (
   reg lv_dsc_on;
   reg lv_dsc_bank;
   reg lv_dsc_tpar;
+  reg lv_arr_on_d;
+  reg [SLV_KB_TAG_W-1:0] lv_arr_idx_d;
+  reg lv_arr_bank_d;
+  reg lv_arr_tpar_d;
+  reg lv_pop_on_d;
+  reg lv_pop_bank_d;
+  reg lv_pop_tpar_d;
 
   integer a;
   always @(*) begin
-    lv_arr_on   = 1'b0;
-    lv_arr_idx  = {SLV_KB_TAG_W{1'b0}};
-    lv_arr_bank = 1'b0;
-    lv_arr_tpar = 1'b0;
+    lv_arr_on_d   = 1'b0;
+    lv_arr_idx_d  = {SLV_KB_TAG_W{1'b0}};
+    lv_arr_bank_d = 1'b0;
+    lv_arr_tpar_d = 1'b0;
     for (a = 0; a < ARRIVALS; a = a + 1) begin
-      if (lv_tl_vld[2+a]) begin
-        lv_arr_on   = 1'b1;
-        lv_arr_idx  = a[SLV_KB_TAG_W-1:0];
-        lv_arr_bank = lv_tl_bank[2+a];
-        lv_arr_tpar = lv_tl_tpar[2+a];
+      if (lv_tl_vld[1+a]) begin
+        lv_arr_on_d   = 1'b1;
+        lv_arr_idx_d  = a[SLV_KB_TAG_W-1:0];
+        lv_arr_bank_d = lv_tl_bank[1+a];
+        lv_arr_tpar_d = lv_tl_tpar[1+a];
       end
     end
-    lv_pop_on   = 1'b0;
-    lv_pop_bank = 1'b0;
-    lv_pop_tpar = 1'b0;
+    lv_pop_on_d   = 1'b0;
+    lv_pop_bank_d = 1'b0;
+    lv_pop_tpar_d = 1'b0;
     for (a = 0; a < SLV_K; a = a + 1) begin
-      if (lv_tl_vld[POP_T+a]) begin
-        lv_pop_on   = 1'b1;
-        lv_pop_bank = lv_tl_bank[POP_T+a];
-        lv_pop_tpar = lv_tl_tpar[POP_T+a];
+      if (lv_tl_vld[POP_T-1+a]) begin
+        lv_pop_on_d   = 1'b1;
+        lv_pop_bank_d = lv_tl_bank[POP_T-1+a];
+        lv_pop_tpar_d = lv_tl_tpar[POP_T-1+a];
       end
     end
-    lv_dsc_on   = lv_tl_vld[DSC_T];
-    lv_dsc_bank = lv_tl_bank[DSC_T];
-    lv_dsc_tpar = lv_tl_tpar[DSC_T];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lv_arr_on <= 1'b0;
+      lv_pop_on <= 1'b0;
+      lv_dsc_on <= 1'b0;
+    end else begin
+      lv_arr_on <= lv_arr_on_d;
+      lv_pop_on <= lv_pop_on_d;
+      lv_dsc_on <= lv_tl_vld[DSC_T-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    lv_arr_idx  <= lv_arr_idx_d;
+    lv_arr_bank <= lv_arr_bank_d;
+    lv_arr_tpar <= lv_arr_tpar_d;
+    lv_pop_bank <= lv_pop_bank_d;
+    lv_pop_tpar <= lv_pop_tpar_d;
+    lv_dsc_bank <= lv_tl_bank[DSC_T-1];
+    lv_dsc_tpar <= lv_tl_tpar[DSC_T-1];
   end
 
   // first children
@@ -380,14 +406,20 @@ module slv_kbest_level (
   /* verilator lint_on UNUSEDSIGNAL */
   reg [SLV_PATH_W-1:0] lv_sel_path_q;
   reg [SLV_KB_C_FLAT_W-1:0] lv_sel_c_q;
-  reg lv_sel_tpar_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // one column of R is used per level
+  reg [SLV_R_FLAT_W-1:0] lv_sel_r_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */
   // the last level has no rows below
   reg [SLV_PAM_W-1:0] lv_dsel_sym_q;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [SLV_PATH_W-1:0] lv_dsel_path_q;
   reg [SLV_KB_C_FLAT_W-1:0] lv_dsel_c_q;
-  reg lv_dsel_tpar_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // one column of R is used per level
+  reg [SLV_R_FLAT_W-1:0] lv_dsel_r_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -402,11 +434,11 @@ module slv_kbest_level (
     lv_sel_sym_q <= lv_pop_sym;
     lv_sel_path_q <= kb_path_set(lv_pop_path, lv_pop_sym, COL);
     lv_sel_c_q <= lv_pop_c;
-    lv_sel_tpar_q <= lv_pop_tpar;
+    lv_sel_r_q <= lv_cst_r[lv_pop_tpar*SLV_R_FLAT_W+:SLV_R_FLAT_W];
     lv_dsel_sym_q <= lv_dsc_sym;
     lv_dsel_path_q <= kb_path_set(lv_dsc_path, lv_dsc_sym, COL);
     lv_dsel_c_q <= lv_dsc_c;
-    lv_dsel_tpar_q <= lv_dsc_tpar;
+    lv_dsel_r_q <= lv_cst_r[lv_dsc_tpar*SLV_R_FLAT_W+:SLV_R_FLAT_W];
   end
 
   assign lv_sel_valid = lv_sel_valid_q;
@@ -429,8 +461,8 @@ module slv_kbest_level (
   wire [SLV_KB_C_FLAT_W-1:0] lv_upd_c_next;
   wire [SLV_KB_C_FLAT_W-1:0] lv_dupd_c_next;
 
-  assign lv_sel_r  = lv_cst_r[lv_sel_tpar_q*SLV_R_FLAT_W+:SLV_R_FLAT_W];
-  assign lv_dsel_r = lv_cst_r[lv_dsel_tpar_q*SLV_R_FLAT_W+:SLV_R_FLAT_W];
+  assign lv_sel_r  = lv_sel_r_q;
+  assign lv_dsel_r = lv_dsel_r_q;
 
   genvar i;
   generate

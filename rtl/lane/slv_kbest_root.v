@@ -226,7 +226,10 @@ module slv_kbest_root (
   reg [2*SLV_PAM_W-1:0] rt_sel_sym_q;
   reg [SLV_PAM_W-1:0] rt_dsel_sym_q;
   reg [SLV_KB_C_FLAT_W-1:0] rt_sel_c_q;
-  reg rt_sel_tpar_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // one column of R is used per level
+  reg [SLV_R_FLAT_W-1:0] rt_sel_r_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [2*SLV_PATH_W-1:0] rt_upd_path_q;
   reg [2*SLV_KB_C_FLAT_W-1:0] rt_upd_c_q;
   reg [SLV_PATH_W-1:0] rt_dupd_path_q;
@@ -240,10 +243,10 @@ module slv_kbest_root (
     rt_sel_sym_q <= {rt_sym1, rt_sym0};
     rt_dsel_sym_q <= rt_dsc_sym;
     rt_sel_c_q <= rt_c_q;
-    rt_sel_tpar_q <= rt_tpar_q;
+    rt_sel_r_q <= rt_cst_r[rt_tpar_q*SLV_R_FLAT_W+:SLV_R_FLAT_W];
   end
 
-  assign rt_sel_r = rt_cst_r[rt_sel_tpar_q*SLV_R_FLAT_W+:SLV_R_FLAT_W];
+  assign rt_sel_r = rt_sel_r_q;
 
   generate
     for (i = 0; i < SLV_REAL_LEVELS; i = i + 1) begin : g_row
