@@ -328,17 +328,17 @@ Synthesis
    * - Figure
      - Value
    * - cells
-     - 386,303
+     - 400,472
    * - registers
-     - 102,959
+     - 103,928
    * - area
-     - 57,939 um2
+     - 58,571 um2
    * - setup slack, layout estimate
      - +5 ps
    * - worst setup slack, ideal clock and fan-out wires, before buffering
-     - -484 ps
+     - -538 ps, at the F2 squares of level 7
    * - latest path by the layout estimate
-     - schedule register to the F1 residual stage of level 7
+     - sorter head of level 6 through the parent-slot select to the F1 residual stage of level 5
 
 Known limitations
 -----------------
@@ -346,12 +346,11 @@ Known limitations
 - Slot 0 holds the K-best hard decision, which is not always the smallest
   distance in the window (see Candidate window).
 - The layout has not been run. Synthesis meets the clock only by its
-  estimate of the layout (see Synthesis), with 5 ps to spare, and before
-  buffering the residual update of the root and the root's squares miss it by
-  up to 484 ps, through the high fan-out of the tile-parity select.
+  estimate of the layout (see Synthesis), with 5 ps to spare. Before sizing
+  and buffering, the 16x16 squares of F2 miss it by up to 538 ps.
 - A parent-slot read with a tag of 10 to 15 is outside the 10 slots. It only
   happens when the sorter head is invalid and the value is not used.
 - The search is large (see Synthesis). Every level keeps 20 parent slots of
   about 500 bits, 16 squarers per PE-II and two constant sets.
-- The simulator takes about three and a half minutes to build the search
-  testbench on two cores.
+- The simulator takes three to four minutes to build the search testbench on
+  two cores, well over the two minutes aimed at for a unit test.
