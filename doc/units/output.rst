@@ -77,9 +77,9 @@ is ``A = start + SLV_LANE_LLR_LAT + 30``. ``B`` is the tile's beat count.
      - Event
    * - ``A - 30 + 10v``
      - vector ``v`` quantized, packed and stored if its ``vmask`` bit is set
-   * - ``A + 1 - B + j``
+   * - ``A + 2 - B + j``
      - window stage of beat ``j``
-   * - ``A + 3 - B + j``
+   * - ``A + 4 - B + j``
      - FIFO write of beat ``j``
    * - ``A + 3``
      - FIFO write of the last beat (``SLV_OUT_WR_LAT``)
