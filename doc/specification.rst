@@ -147,6 +147,51 @@ handshake cycle of the RE beat that completes the tile.
 The fixed tile latency is stated once, in the section on latency, and is the
 sum of these figures.
 
+Latency
+-------
+
+The tile latency is **192 cycles**. It is counted from the handshake of the RE
+beat that completes a tile to the handshake of the tile's last LLR beat, with
+the sink always ready, and it is the same for every layer count, modulation,
+noise level and channel. The tile's beats are accepted in consecutive cycles
+that end there. It is the sum of the following figures, each held by a
+localparam in the include files.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Localparam
+     - Cycles
+   * - Issue to lane start (channel read)
+     - ``SLV_LANE_IN_LAT``
+     - 3
+   * - Column ordering and QR with four Z vectors
+     - ``SLV_QR_LAT``
+     - 44
+   * - Wait of the tile's fourth vector for the search
+     - ``3 x SLV_VEC_PERIOD``
+     - 30
+   * - K-best search to the candidate window
+     - ``SLV_KB_LAT``
+     - 94
+   * - Soft output, scaling, clipping, unsorting
+     - ``SLV_SOFT_LAT``
+     - 15
+   * - Packing, output FIFO and port
+     - ``SLV_OUT_LAT``
+     - 6
+   * - Total
+     - ``SLV_TILE_LAT``
+     - 192
+
+The figure is measured on every tile of the exact-latency acceptance test
+(``dv/tests/top/test_accept_latency.py``, run by ``make test``).
+
+With tiles of eight beats, the 128-beat output credit covers 208 cycles of
+tiles in flight, so a latency of 192 cycles keeps the full issue rate with the
+sink always ready.
+
 Allocations and the slot timeline
 ---------------------------------
 
@@ -357,6 +402,67 @@ carries b0, b2, b4, b6 and the quadrature value b1, b3, b5, b7, with
 ``a = (1 − 2b0)(2^(m−1) − (1 − 2b2)(2^(m−2) − ...))`` for ``m`` bits per
 component.
 
+Fixed-point formats
+-------------------
+
+The paper's word lengths were the starting point. The fixed-point study
+(``python3 -m model.fixed_point_study`` from ``dv/``, results in the QR engine
+chapter) kept them for the QR. Compared with a floating-point QR, the hard
+symbol error rate of the fixed-point R and Z is 0.96, 1.01, 1.13 and 1.21 times
+that of floating point for QPSK, 16-QAM, 64-QAM and 256-QAM. The loss at
+256-QAM comes from the angle resolution of eight CORDIC iterations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Width
+     - Fractional bits
+     - Note
+   * - Received samples, channel estimates
+     - 16
+     - 7
+     - signed
+   * - R
+     - 16
+     - 7
+     - signed, nonnegative diagonal
+   * - Z
+     - 18
+     - 7
+     - signed, in symbol units, saturating
+   * - PAM point
+     - 5
+     - 0
+     - odd integer, 0 on idle levels
+   * - Partial Euclidean distance
+     - 24
+     - 8
+     - unsigned, saturating
+   * - Noise variance
+     - 16
+     - 12
+     - unsigned, per complex sample
+   * - Noise reciprocal
+     - 16 + 6
+     - 15
+     - mantissa in [1, 2) and signed exponent
+   * - LLR scale
+     - 8
+     - 4
+     - unsigned
+   * - Internal LLR
+     - 13
+     - 7
+     - signed, clipped at ±4095
+   * - Output LLR
+     - 8
+     - 2
+     - signed, clipped at ±127
+
+Each unit chapter gives the rounding of its own steps, which the bit-exact
+model in ``dv/model/`` follows.
+
 Output
 ------
 
@@ -402,3 +508,11 @@ Error policy
      - PSLVERR, no state change.
    * - Output FIFO overflow
      - Cannot happen by the credit rule.
+
+Unit chapters
+-------------
+
+.. toctree::
+   :glob:
+
+   units/*
