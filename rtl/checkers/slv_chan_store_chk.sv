@@ -1,27 +1,52 @@
 module slv_chan_store_chk (
-    input wire         clk,
-    input wire         rst_n,
-    input wire         port_en,
-    input wire         s_ch_tvalid,
-    input wire         s_ch_tready,
-    input wire [127:0] s_ch_tdata,
-    input wire         s_ch_tlast,
-    input wire [ 38:0] s_ch_tuser,
-    input wire         tm_commit,
-    input wire         tm_wr_retag,
-    input wire         cs_act_bank_q,
-    input wire         cs_wr_s1,
-    input wire         cs_wr_bank_s1,
-    input wire         cs_wr_half_s1,
-    input wire [  9:0] cs_wr_tile_s1,
-    input wire         cs_accept,
-    input wire         cs_user_sop,
-    input wire         cs_beat_ok,
-    input wire         cs_nrec_valid,
-    input wire [818:0] cs_valid_q    [0:1]
+    clk,
+    rst_n,
+    port_en,
+    s_ch_tvalid,
+    s_ch_tready,
+    s_ch_tdata,
+    s_ch_tlast,
+    s_ch_tuser,
+    tm_commit,
+    tm_wr_retag,
+    cs_act_bank_q,
+    cs_wr_s1,
+    cs_wr_bank_s1,
+    cs_wr_half_s1,
+    cs_wr_tile_s1,
+    cs_accept,
+    cs_user_sop,
+    cs_beat_ok,
+    cs_nrec_valid,
+    cs_valid_q
 );
 
-  localparam NUM_TILE = 819;
+  // the shared parameter files are larger than this checker needs
+  /* verilator lint_off UNUSEDPARAM */
+  `include "slv_params.vh"
+  `include "slv_axis.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire port_en;
+  input wire s_ch_tvalid;
+  input wire s_ch_tready;
+  input wire [SLV_AXIS_W-1:0] s_ch_tdata;
+  input wire s_ch_tlast;
+  input wire [SLV_CH_USER_W-1:0] s_ch_tuser;
+  input wire tm_commit;
+  input wire tm_wr_retag;
+  input wire cs_act_bank_q;
+  input wire cs_wr_s1;
+  input wire cs_wr_bank_s1;
+  input wire cs_wr_half_s1;
+  input wire [SLV_TILE_W-1:0] cs_wr_tile_s1;
+  input wire cs_accept;
+  input wire cs_user_sop;
+  input wire cs_beat_ok;
+  input wire cs_nrec_valid;
+  input wire [SLV_NUM_TILE-1:0] cs_valid_q[0:1];
 
   reg armed_q;
 
@@ -36,19 +61,24 @@ module slv_chan_store_chk (
   // stream rules on the input
   a_ch_hold :
   assert property (@(posedge clk) disable iff (!armed_q)
-      s_ch_tvalid && !s_ch_tready |=> s_ch_tvalid && $stable(s_ch_tdata) && $stable(s_ch_tuser)
-      && $stable(s_ch_tlast));
+      s_ch_tvalid && !s_ch_tready |=> s_ch_tvalid && $stable(
+      s_ch_tdata
+  ) && $stable(
+      s_ch_tuser
+  ) && $stable(
+      s_ch_tlast
+  ));
 
   a_ch_guard :
   assert property (@(posedge clk) disable iff (!armed_q)
       !port_en || tm_commit || tm_wr_retag |-> !s_ch_tready);
 
-  // single-port banks: writes only reach the write bank
+  // writes reach the write bank only
   a_write_bank :
   assert property (@(posedge clk) disable iff (!armed_q) cs_wr_s1 |-> cs_wr_bank_s1 != cs_act_bank_q);
 
   a_write_tile :
-  assert property (@(posedge clk) disable iff (!armed_q) cs_wr_s1 |-> cs_wr_tile_s1 < NUM_TILE);
+  assert property (@(posedge clk) disable iff (!armed_q) cs_wr_s1 |-> cs_wr_tile_s1 < SLV_NUM_TILE);
 
   // reciprocal ready three cycles after the packet start
   a_nrec_latency :
@@ -56,10 +86,10 @@ module slv_chan_store_chk (
       cs_accept && cs_user_sop && cs_beat_ok |-> ##3 cs_nrec_valid);
 
   // valid bits rise only with the write of a tile's second half
-  reg [NUM_TILE-1:0] prev_valid_q[0:1];
-  reg                prev_set_q;
-  reg                prev_bank_q;
-  reg [         9:0] prev_tile_q;
+  reg [SLV_NUM_TILE-1:0] prev_valid_q[0:1];
+  reg                    prev_set_q;
+  reg                    prev_bank_q;
+  reg [  SLV_TILE_W-1:0] prev_tile_q;
 
   always @(posedge clk) begin
     prev_valid_q[0] <= cs_valid_q[0];
@@ -72,12 +102,13 @@ module slv_chan_store_chk (
   genvar bank_idx;
   generate
     for (bank_idx = 0; bank_idx < 2; bank_idx = bank_idx + 1) begin : g_bank
-      wire [NUM_TILE-1:0] risen = cs_valid_q[bank_idx] & ~prev_valid_q[bank_idx];
+      wire [SLV_NUM_TILE-1:0] risen = cs_valid_q[bank_idx] & ~prev_valid_q[bank_idx];
 
       a_valid_rise :
-      assert property (@(posedge clk) disable iff (!armed_q)
-          $past(armed_q) |-> risen == '0
-          || (prev_set_q && prev_bank_q == bank_idx && risen == (NUM_TILE'(1) << prev_tile_q)));
+      assert property (@(posedge clk) disable iff (!armed_q) $past(
+          armed_q
+      ) |-> risen == '0 ||
+          (prev_set_q && prev_bank_q == bank_idx && risen == (SLV_NUM_TILE'(1) << prev_tile_q)));
     end
   endgenerate
 

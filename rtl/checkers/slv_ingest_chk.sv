@@ -1,35 +1,65 @@
 module slv_ingest_chk (
-    input wire         clk,
-    input wire         rst_n,
-    input wire         port_en,
-    input wire         s_re_tvalid,
-    input wire         s_re_tready,
-    input wire [127:0] s_re_tdata,
-    input wire         s_re_tlast,
-    input wire [  3:0] s_re_tuser,
-    input wire         tm_commit,
-    input wire         ing_commit_ok,
-    input wire         dsp_can_issue,
-    input wire         ing_issue,
-    input wire [163:0] ing_tile_desc,
-    input wire [511:0] ing_tile_y,
-    input wire         ing_ev_erased,
-    input wire         ing_in_sym_q,
-    input wire         ing_erase_q,
-    input wire         ing_resync_q,
-    input wire [ 11:0] ing_sc_q,
-    input wire [  3:0] ing_sym_q,
-    input wire         ing_plan_ok_q,
-    input wire         ing_desc_ok_q,
-    input wire         ing_pl_hit_q,
-    input wire         ing_erase_issue,
-    input wire         ing_early_end
+    clk,
+    rst_n,
+    port_en,
+    s_re_tvalid,
+    s_re_tready,
+    s_re_tdata,
+    s_re_tlast,
+    s_re_tuser,
+    tm_commit,
+    ing_commit_ok,
+    dsp_can_issue,
+    ing_issue,
+    ing_tile_desc,
+    ing_tile_y,
+    ing_ev_erased,
+    ing_in_sym_q,
+    ing_erase_q,
+    ing_resync_q,
+    ing_sc_q,
+    ing_sym_q,
+    ing_plan_ok_q,
+    ing_desc_ok_q,
+    ing_pl_hit_q,
+    ing_erase_issue,
+    ing_early_end
 );
 
-  localparam TD_VMASK_LSB = 55;
-  localparam TD_TILE_LSB = 154;
-  localparam SC_LAST = 3275;
-  localparam TILE_LAST = 818;
+  // the shared parameter files are larger than this checker needs
+  /* verilator lint_off UNUSEDPARAM */
+  `include "slv_params.vh"
+  `include "slv_tile_desc.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire port_en;
+  input wire s_re_tvalid;
+  input wire s_re_tready;
+  input wire [SLV_AXIS_W-1:0] s_re_tdata;
+  input wire s_re_tlast;
+  input wire [SLV_SYM_W-1:0] s_re_tuser;
+  input wire tm_commit;
+  input wire ing_commit_ok;
+  input wire dsp_can_issue;
+  input wire ing_issue;
+  input wire [SLV_TD_W-1:0] ing_tile_desc;
+  input wire [SLV_TILE_Y_W-1:0] ing_tile_y;
+  input wire ing_ev_erased;
+  input wire ing_in_sym_q;
+  input wire ing_erase_q;
+  input wire ing_resync_q;
+  input wire [SLV_SC_W-1:0] ing_sc_q;
+  input wire [SLV_SYM_W-1:0] ing_sym_q;
+  input wire ing_plan_ok_q;
+  input wire ing_desc_ok_q;
+  input wire ing_pl_hit_q;
+  input wire ing_erase_issue;
+  input wire ing_early_end;
+
+  localparam SC_LAST = SLV_NUM_SC - 1;
+  localparam TILE_LAST = SLV_NUM_TILE - 1;
 
   // past values are meaningless until one clock after reset
   reg armed_q;
@@ -45,8 +75,13 @@ module slv_ingest_chk (
   // stream rules on the input
   a_re_hold :
   assert property (@(posedge clk) disable iff (!armed_q)
-      s_re_tvalid && !s_re_tready |=> s_re_tvalid && $stable(s_re_tdata) && $stable(s_re_tuser)
-      && $stable(s_re_tlast));
+      s_re_tvalid && !s_re_tready |=> s_re_tvalid && $stable(
+      s_re_tdata
+  ) && $stable(
+      s_re_tuser
+  ) && $stable(
+      s_re_tlast
+  ));
 
   a_re_guard :
   assert property (@(posedge clk) disable iff (!armed_q) !port_en |-> !s_re_tready);
@@ -74,8 +109,8 @@ module slv_ingest_chk (
 
   a_issue_fields :
   assert property (@(posedge clk) disable iff (!armed_q)
-      ing_issue |-> ing_tile_desc[TD_TILE_LSB+:10] <= TILE_LAST
-      && ing_tile_desc[TD_VMASK_LSB+:4] != 4'd0);
+      ing_issue |-> ing_tile_desc[SLV_TD_TILE_LSB+:SLV_TILE_W] <= TILE_LAST
+      && ing_tile_desc[SLV_TD_VMASK_LSB+:SLV_TILE_VEC] != 0);
 
   a_erased_event :
   assert property (@(posedge clk) disable iff (!armed_q) ing_ev_erased |-> $past(ing_issue));
@@ -88,11 +123,12 @@ module slv_ingest_chk (
 
   a_desc_stable :
   assert property (@(posedge clk) disable iff (!armed_q)
-      ing_desc_ok_q && !ing_issue && !ing_early_end |=> $stable(ing_tile_desc));
+      ing_desc_ok_q && !ing_issue && !ing_early_end |=> $stable(
+      ing_tile_desc
+  ));
 
   a_y_held :
-  assert property (@(posedge clk) disable iff (!armed_q)
-      !ing_issue |=> $stable(ing_tile_y));
+  assert property (@(posedge clk) disable iff (!armed_q) !ing_issue |=> $stable(ing_tile_y));
 
   // framing state
   a_modes :

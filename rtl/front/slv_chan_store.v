@@ -255,7 +255,7 @@ module slv_chan_store (
     cs_rd_sel_s2  <= {cs_act_bank_q, cs_rd_tile_s1[SLV_TILE_W-1-:DEPTH_W]};
   end
 
-  // macros, indexed (bank * depth + depth) * half + half
+  // macros, index (bank * 4 + depth) * 2 + half
   wire [NUM_MACRO*HALF_W-1:0] cs_rdata;
 
   genvar macro_idx;

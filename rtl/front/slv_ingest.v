@@ -321,7 +321,7 @@ module slv_ingest (
     end
   end
 
-  // tile pipeline: plan, channel lookup, descriptor
+  // tile plan, channel lookup and descriptor
   wire ing_replan = ing_start || (ing_tile_end && !ing_final) || ing_early_end || ing_erase_issue;
 
   always @(posedge clk or negedge rst_n) begin
