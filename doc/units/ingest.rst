@@ -306,8 +306,8 @@ completing beat, and that a commit is taken only with ``ing_commit_ok``.
        index out of sequence
      - pass
    * - ``reset_mid_symbol``
-     - reset during a full-band symbol, drop up to TLAST, second reset left
-       by a symbol strobe
+     - reset during a full-band symbol, a beat taken in the first cycle of
+       ``port_en``, drop up to TLAST, second reset left by a symbol strobe
      - pass
    * - ``tready_independent_of_data``
      - the same traffic with two data seeds gives the same TREADY in every

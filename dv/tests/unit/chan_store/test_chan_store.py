@@ -16,6 +16,7 @@ SEED_CHAN_WAIT = 3302
 SEED_CHAN_RETAG = 3303
 SEED_CHAN_RESET = 3304
 SEED_CHAN_PAST_END = 3305
+SEED_CHAN_COMMIT_MID = 3306
 
 # nearest even period in picoseconds, the clock generator needs equal halves
 CLOCK_PS = 2714
@@ -299,6 +300,21 @@ async def retag_and_swap_clear(dut):
     assert bench.model.retag_rows[-1] != 0, "the retag did not split a tile"
     assert lost == list(range(400, 400 + len(lost))) and len(lost) < 40, f"tiles lost to the retag: {lost}"
     assert valid == 40 - len(lost)
+
+
+@cocotb.test()
+async def commit_mid_packet(dut):
+    """A swap in the middle of a packet makes the rest of it late, counted once."""
+    bench = ChanBench(dut, SEED_CHAN_COMMIT_MID)
+    await bench.start()
+    await traffic(bench, [(7, 100, 30, 0x0321, bench.wr_slot)], pause_prob=0.0)
+    await bench.cycles(50)
+    await bench.commit(drain=False)
+    await bench.drain()
+    valid = await bench.check_active_bank()
+    assert 0 < valid < 30
+    assert bench.model.late_events == 1
+    assert bench.late_pulses == 1
 
 
 @cocotb.test()
