@@ -353,7 +353,7 @@ module slv_kbest (
       kb_flip_keys_q <= kb_head_keys[1];
       kb_flip_left_q <= kb_head_left[1];
       kb_flip_path_q <= kb_head_path[1];
-      kb_flip_mod_q  <= kb_cst_mod[1][kb_flip_tpar*SLV_MOD_W+:SLV_MOD_W];
+      kb_flip_mod_q  <= (kb_flip_tpar ? kb_cst_mod[1][SLV_MOD_W+:SLV_MOD_W] : kb_cst_mod[1][0+:SLV_MOD_W]);
     end
   end
 

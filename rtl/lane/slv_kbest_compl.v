@@ -51,7 +51,7 @@ module slv_kbest_compl (
   wire [SLV_KB_POINTS*SLV_KB_SQ_IN_W-1:0] cp_r16;
   wire [SLV_KB_POINTS-1:0] cp_ovf;
 
-  assign cp_dt = cp_cst_dt[cp_tpar*SLV_KB_TAB_FLAT_W+:SLV_KB_TAB_FLAT_W];
+  assign cp_dt = (cp_tpar ? cp_cst_dt[SLV_KB_TAB_FLAT_W+:SLV_KB_TAB_FLAT_W] : cp_cst_dt[0+:SLV_KB_TAB_FLAT_W]);
 
   wire signed [SLV_KB_RES_W-1:0] cp_bx;
 
@@ -123,8 +123,8 @@ module slv_kbest_compl (
   wire cp_idle_s1;
   wire [SLV_KB_PIDX_W-1:0] cp_p0_s1;
 
-  assign cp_mod_s1 = cp_cst_mod[cp_tpar_s1*SLV_MOD_W+:SLV_MOD_W];
-  assign cp_layers_s1 = cp_cst_layers[cp_tpar_s1*SLV_LAYERS_W+:SLV_LAYERS_W];
+  assign cp_mod_s1 = (cp_tpar_s1 ? cp_cst_mod[SLV_MOD_W+:SLV_MOD_W] : cp_cst_mod[0+:SLV_MOD_W]);
+  assign cp_layers_s1 = (cp_tpar_s1 ? cp_cst_layers[SLV_LAYERS_W+:SLV_LAYERS_W] : cp_cst_layers[0+:SLV_LAYERS_W]);
   assign cp_idle_s1 = kb_level_idle(LEVEL, cp_layers_s1);
   assign cp_p0_s1 = kb_first_point(cp_ge_s1, cp_mod_s1);
 
@@ -148,7 +148,7 @@ module slv_kbest_compl (
   end
 
   always @(posedge clk) begin
-    cp_r_s2_q  <= cp_cst_r[cp_tpar_s1*SLV_R_FLAT_W+:SLV_R_FLAT_W];
+    cp_r_s2_q  <= (cp_tpar_s1 ? cp_cst_r[SLV_R_FLAT_W+:SLV_R_FLAT_W] : cp_cst_r[0+:SLV_R_FLAT_W]);
     cp_ped_s2  <= cp_ped_s1;
     cp_idle_s2 <= cp_idle_s1;
     cp_sym_s2  <= cp_idle_s1 ? {SLV_PAM_W{1'b0}} : kb_point_sym(cp_p0_s1);

@@ -106,20 +106,20 @@ module slv_kbest_level (
   slv_kbest_const #(
       .COL(COL)
   ) u_const (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .kc_load     (lv_tl_vld[0] & lv_tl_first[0]),
-      .kc_load_par (lv_tl_tpar[0]),
-      .kc_in_r     (lv_up_r[lv_tl_tpar[0]*SLV_R_FLAT_W+:SLV_R_FLAT_W]),
-      .kc_in_layers(lv_up_layers[lv_tl_tpar[0]*SLV_LAYERS_W+:SLV_LAYERS_W]),
-      .kc_in_mod   (lv_up_mod[lv_tl_tpar[0]*SLV_MOD_W+:SLV_MOD_W]),
-      .kc_tab_load (lv_tl_vld[1] & lv_tl_first[1]),
-      .kc_tab_par  (lv_tl_tpar[1]),
-      .kc_r        (lv_cst_r),
-      .kc_dt       (lv_cst_dt),
-      .kc_rt       (lv_cst_rt),
-      .kc_layers   (lv_cst_layers),
-      .kc_mod      (lv_cst_mod)
+      .clk(clk),
+      .rst_n(rst_n),
+      .kc_load(lv_tl_vld[0] & lv_tl_first[0]),
+      .kc_load_par(lv_tl_tpar[0]),
+      .kc_in_r((lv_tl_tpar[0] ? lv_up_r[SLV_R_FLAT_W+:SLV_R_FLAT_W] : lv_up_r[0+:SLV_R_FLAT_W])),
+      .kc_in_layers((lv_tl_tpar[0] ? lv_up_layers[SLV_LAYERS_W+:SLV_LAYERS_W] : lv_up_layers[0+:SLV_LAYERS_W])),
+      .kc_in_mod((lv_tl_tpar[0] ? lv_up_mod[SLV_MOD_W+:SLV_MOD_W] : lv_up_mod[0+:SLV_MOD_W])),
+      .kc_tab_load(lv_tl_vld[1] & lv_tl_first[1]),
+      .kc_tab_par(lv_tl_tpar[1]),
+      .kc_r(lv_cst_r),
+      .kc_dt(lv_cst_dt),
+      .kc_rt(lv_cst_rt),
+      .kc_layers(lv_cst_layers),
+      .kc_mod(lv_cst_mod)
   );
 
   // arrival and pop phases, decoded a cycle ahead
@@ -276,7 +276,7 @@ module slv_kbest_level (
   wire [SLV_KB_TAB_FLAT_W-1:0] lv_pop_rt;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign lv_pop_rt = lv_cst_rt[lv_pop_tpar*SLV_KB_TAB_FLAT_W+:SLV_KB_TAB_FLAT_W];
+  assign lv_pop_rt = (lv_pop_tpar ? lv_cst_rt[SLV_KB_TAB_FLAT_W+:SLV_KB_TAB_FLAT_W] : lv_cst_rt[0+:SLV_KB_TAB_FLAT_W]);
 
   genvar b;
   generate
@@ -381,20 +381,20 @@ module slv_kbest_level (
   wire [SLV_KB_C_FLAT_W-1:0] lv_dsc_c;
 
   assign lv_pop_valid = lv_pop_on & lv_head_valid[lv_pop_bank];
-  assign lv_pop_ped = lv_head_key[lv_pop_bank*SLV_PED_W+:SLV_PED_W];
-  assign lv_pop_b = lv_bk_curb[lv_pop_bank*SLV_KB_C_W+:SLV_KB_C_W];
-  assign lv_pop_sym = lv_bk_syms[lv_pop_bank*SLV_KB_SYMS_W+:SLV_PAM_W];
-  assign lv_pop_path = lv_bk_path[lv_pop_bank*SLV_PATH_W+:SLV_PATH_W];
-  assign lv_pop_c = lv_bk_c[lv_pop_bank*SLV_KB_C_FLAT_W+:SLV_KB_C_FLAT_W];
+  assign lv_pop_ped = (lv_pop_bank ? lv_head_key[SLV_PED_W+:SLV_PED_W] : lv_head_key[0+:SLV_PED_W]);
+  assign lv_pop_b = (lv_pop_bank ? lv_bk_curb[SLV_KB_C_W+:SLV_KB_C_W] : lv_bk_curb[0+:SLV_KB_C_W]);
+  assign lv_pop_sym = (lv_pop_bank ? lv_bk_syms[SLV_KB_SYMS_W+:SLV_PAM_W] : lv_bk_syms[0+:SLV_PAM_W]);
+  assign lv_pop_path = (lv_pop_bank ? lv_bk_path[SLV_PATH_W+:SLV_PATH_W] : lv_bk_path[0+:SLV_PATH_W]);
+  assign lv_pop_c = (lv_pop_bank ? lv_bk_c[SLV_KB_C_FLAT_W+:SLV_KB_C_FLAT_W] : lv_bk_c[0+:SLV_KB_C_FLAT_W]);
   assign lv_dsc_valid = lv_dsc_on & lv_head_valid[lv_dsc_bank];
-  assign lv_dsc_ped = lv_head_key[lv_dsc_bank*SLV_PED_W+:SLV_PED_W];
-  assign lv_dsc_b = lv_bk_curb[lv_dsc_bank*SLV_KB_C_W+:SLV_KB_C_W];
-  assign lv_dsc_sym = lv_bk_syms[lv_dsc_bank*SLV_KB_SYMS_W+:SLV_PAM_W];
-  assign lv_dsc_path = lv_bk_path[lv_dsc_bank*SLV_PATH_W+:SLV_PATH_W];
-  assign lv_dsc_c = lv_bk_c[lv_dsc_bank*SLV_KB_C_FLAT_W+:SLV_KB_C_FLAT_W];
-  assign lv_head_syms = lv_bk_syms[lv_pop_bank*SLV_KB_SYMS_W+:SLV_KB_SYMS_W];
-  assign lv_head_keys = lv_bk_keys[lv_pop_bank*SLV_KB_KEYS_W+:SLV_KB_KEYS_W];
-  assign lv_head_left = lv_bk_left[lv_pop_bank*SLV_KB_LEFT_W+:SLV_KB_LEFT_W];
+  assign lv_dsc_ped = (lv_dsc_bank ? lv_head_key[SLV_PED_W+:SLV_PED_W] : lv_head_key[0+:SLV_PED_W]);
+  assign lv_dsc_b = (lv_dsc_bank ? lv_bk_curb[SLV_KB_C_W+:SLV_KB_C_W] : lv_bk_curb[0+:SLV_KB_C_W]);
+  assign lv_dsc_sym = (lv_dsc_bank ? lv_bk_syms[SLV_KB_SYMS_W+:SLV_PAM_W] : lv_bk_syms[0+:SLV_PAM_W]);
+  assign lv_dsc_path = (lv_dsc_bank ? lv_bk_path[SLV_PATH_W+:SLV_PATH_W] : lv_bk_path[0+:SLV_PATH_W]);
+  assign lv_dsc_c = (lv_dsc_bank ? lv_bk_c[SLV_KB_C_FLAT_W+:SLV_KB_C_FLAT_W] : lv_bk_c[0+:SLV_KB_C_FLAT_W]);
+  assign lv_head_syms = (lv_pop_bank ? lv_bk_syms[SLV_KB_SYMS_W+:SLV_KB_SYMS_W] : lv_bk_syms[0+:SLV_KB_SYMS_W]);
+  assign lv_head_keys = (lv_pop_bank ? lv_bk_keys[SLV_KB_KEYS_W+:SLV_KB_KEYS_W] : lv_bk_keys[0+:SLV_KB_KEYS_W]);
+  assign lv_head_left = (lv_pop_bank ? lv_bk_left[SLV_KB_LEFT_W+:SLV_KB_LEFT_W] : lv_bk_left[0+:SLV_KB_LEFT_W]);
   assign lv_head_path = lv_pop_path;
 
   // announced paths, captured at the pop
@@ -434,11 +434,11 @@ module slv_kbest_level (
     lv_sel_sym_q <= lv_pop_sym;
     lv_sel_path_q <= kb_path_set(lv_pop_path, lv_pop_sym, COL);
     lv_sel_c_q <= lv_pop_c;
-    lv_sel_r_q <= lv_cst_r[lv_pop_tpar*SLV_R_FLAT_W+:SLV_R_FLAT_W];
+    lv_sel_r_q <= (lv_pop_tpar ? lv_cst_r[SLV_R_FLAT_W+:SLV_R_FLAT_W] : lv_cst_r[0+:SLV_R_FLAT_W]);
     lv_dsel_sym_q <= lv_dsc_sym;
     lv_dsel_path_q <= kb_path_set(lv_dsc_path, lv_dsc_sym, COL);
     lv_dsel_c_q <= lv_dsc_c;
-    lv_dsel_r_q <= lv_cst_r[lv_dsc_tpar*SLV_R_FLAT_W+:SLV_R_FLAT_W];
+    lv_dsel_r_q <= (lv_dsc_tpar ? lv_cst_r[SLV_R_FLAT_W+:SLV_R_FLAT_W] : lv_cst_r[0+:SLV_R_FLAT_W]);
   end
 
   assign lv_sel_valid = lv_sel_valid_q;

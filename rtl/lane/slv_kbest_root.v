@@ -165,7 +165,7 @@ module slv_kbest_root (
   wire [SLV_KB_TAB_FLAT_W-1:0] rt_po_rt;
   wire [SLV_KB_CHILDREN*SLV_KB_C_W-1:0] rt_b_next;
 
-  assign rt_po_rt = rt_cst_rt[rt_po_tpar*SLV_KB_TAB_FLAT_W+:SLV_KB_TAB_FLAT_W];
+  assign rt_po_rt = (rt_po_tpar ? rt_cst_rt[SLV_KB_TAB_FLAT_W+:SLV_KB_TAB_FLAT_W] : rt_cst_rt[0+:SLV_KB_TAB_FLAT_W]);
 
   genvar m;
   generate
@@ -243,7 +243,7 @@ module slv_kbest_root (
     rt_sel_sym_q <= {rt_sym1, rt_sym0};
     rt_dsel_sym_q <= rt_dsc_sym;
     rt_sel_c_q <= rt_c_q;
-    rt_sel_r_q <= rt_cst_r[rt_tpar_q*SLV_R_FLAT_W+:SLV_R_FLAT_W];
+    rt_sel_r_q <= (rt_tpar_q ? rt_cst_r[SLV_R_FLAT_W+:SLV_R_FLAT_W] : rt_cst_r[0+:SLV_R_FLAT_W]);
   end
 
   assign rt_sel_r = rt_sel_r_q;
