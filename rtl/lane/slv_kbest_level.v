@@ -298,6 +298,14 @@ module slv_kbest_level (
       wire [3:0] lv_count;
       /* verilator lint_on UNUSEDSIGNAL */
       integer w;
+      integer k;
+      reg [SLV_KB_SYMS_W-1:0] lv_rd_syms;
+      reg [SLV_KB_KEYS_W-1:0] lv_rd_keys;
+      reg [SLV_KB_LEFT_W-1:0] lv_rd_left;
+      reg [SLV_KB_C_W-1:0] lv_rd_curb;
+      reg [SLV_KB_C_W-1:0] lv_rd_nxtb;
+      reg [SLV_PATH_W-1:0] lv_rd_path;
+      reg [SLV_KB_C_FLAT_W-1:0] lv_rd_c;
 
       assign lv_bank_pop[b] = lv_pop_on & (lv_pop_bank == b) & lv_head_valid[b];
       assign lv_ins_valid[0] = lv_po_valid[0] & (lv_po_bank[0] == b);
@@ -313,6 +321,28 @@ module slv_kbest_level (
         assign lv_ins_tag[SLV_KB_TAG_W+:SLV_KB_TAG_W] = {SLV_KB_TAG_W{1'b0}};
       end
 
+      // head slot read, a tag of 10 or more gives zeros
+      always @(*) begin
+        lv_rd_syms = {SLV_KB_SYMS_W{1'b0}};
+        lv_rd_keys = {SLV_KB_KEYS_W{1'b0}};
+        lv_rd_left = {SLV_KB_LEFT_W{1'b0}};
+        lv_rd_curb = {SLV_KB_C_W{1'b0}};
+        lv_rd_nxtb = {SLV_KB_C_W{1'b0}};
+        lv_rd_path = {SLV_PATH_W{1'b0}};
+        lv_rd_c = {SLV_KB_C_FLAT_W{1'b0}};
+        for (k = 0; k < SLOTS; k = k + 1) begin
+          if (lv_tag == k[SLV_KB_TAG_W-1:0]) begin
+            lv_rd_syms = lv_syms_q[k];
+            lv_rd_keys = lv_keys_q[k];
+            lv_rd_left = lv_left_q[k];
+            lv_rd_curb = lv_curb_q[k];
+            lv_rd_nxtb = lv_nxtb_q[k];
+            lv_rd_path = lv_path_q[k];
+            lv_rd_c = lv_c_q[k];
+          end
+        end
+      end
+
       slv_ped_sort u_sort (
           .clk          (clk),
           .rst_n        (rst_n),
@@ -321,8 +351,8 @@ module slv_kbest_level (
           .ps_ins_key   (lv_ins_key),
           .ps_ins_tag   (lv_ins_tag),
           .ps_pop       (lv_bank_pop[b]),
-          .ps_rep_valid (lv_left_q[lv_tag] != 0),
-          .ps_rep_key   (lv_keys_q[lv_tag][0+:SLV_PED_W]),
+          .ps_rep_valid (lv_rd_left != 0),
+          .ps_rep_key   (lv_rd_keys[0+:SLV_PED_W]),
           .ps_rep_tag   (lv_tag),
           .ps_head_valid(lv_head_valid[b]),
           .ps_head_key  (lv_head_key[b*SLV_PED_W+:SLV_PED_W]),
@@ -331,18 +361,16 @@ module slv_kbest_level (
       );
 
       // head slot of this bank
-      assign lv_bk_syms[b*SLV_KB_SYMS_W+:SLV_KB_SYMS_W] = lv_syms_q[lv_tag];
-      assign lv_bk_keys[b*SLV_KB_KEYS_W+:SLV_KB_KEYS_W] = lv_keys_q[lv_tag];
-      assign lv_bk_left[b*SLV_KB_LEFT_W+:SLV_KB_LEFT_W] = lv_left_q[lv_tag];
-      assign lv_bk_curb[b*SLV_KB_C_W+:SLV_KB_C_W] = lv_curb_q[lv_tag];
-      assign lv_bk_path[b*SLV_PATH_W+:SLV_PATH_W] = lv_path_q[lv_tag];
-      assign lv_bk_c[b*SLV_KB_C_FLAT_W+:SLV_KB_C_FLAT_W] = lv_c_q[lv_tag];
+      assign lv_bk_syms[b*SLV_KB_SYMS_W+:SLV_KB_SYMS_W] = lv_rd_syms;
+      assign lv_bk_keys[b*SLV_KB_KEYS_W+:SLV_KB_KEYS_W] = lv_rd_keys;
+      assign lv_bk_left[b*SLV_KB_LEFT_W+:SLV_KB_LEFT_W] = lv_rd_left;
+      assign lv_bk_curb[b*SLV_KB_C_W+:SLV_KB_C_W] = lv_rd_curb;
+      assign lv_bk_path[b*SLV_PATH_W+:SLV_PATH_W] = lv_rd_path;
+      assign lv_bk_c[b*SLV_KB_C_FLAT_W+:SLV_KB_C_FLAT_W] = lv_rd_c;
 
       if (COL > 0) begin : g_nxtb
         assign lv_nxtb = kb_sub_sym(
-            lv_c_q[lv_tag][(COL-1)*SLV_KB_C_W+:SLV_KB_C_W],
-            lv_syms_q[lv_tag][2*SLV_PAM_W+:SLV_PAM_W],
-            lv_pop_rt
+            lv_rd_c[(COL-1)*SLV_KB_C_W+:SLV_KB_C_W], lv_rd_syms[2*SLV_PAM_W+:SLV_PAM_W], lv_pop_rt
         );
       end else begin : g_no_nxtb
         assign lv_nxtb = {SLV_KB_C_W{1'b0}};
@@ -362,10 +390,10 @@ module slv_kbest_level (
           end
         end
         if (lv_bank_pop[b]) begin
-          lv_syms_q[lv_tag] <= {{SLV_PAM_W{1'b0}}, lv_syms_q[lv_tag][SLV_KB_SYMS_W-1:SLV_PAM_W]};
-          lv_keys_q[lv_tag] <= {{SLV_PED_W{1'b0}}, lv_keys_q[lv_tag][SLV_KB_KEYS_W-1:SLV_PED_W]};
-          lv_left_q[lv_tag] <= lv_left_q[lv_tag] - 1'b1;
-          lv_curb_q[lv_tag] <= lv_nxtb_q[lv_tag];
+          lv_syms_q[lv_tag] <= {{SLV_PAM_W{1'b0}}, lv_rd_syms[SLV_KB_SYMS_W-1:SLV_PAM_W]};
+          lv_keys_q[lv_tag] <= {{SLV_PED_W{1'b0}}, lv_rd_keys[SLV_KB_KEYS_W-1:SLV_PED_W]};
+          lv_left_q[lv_tag] <= lv_rd_left - 1'b1;
+          lv_curb_q[lv_tag] <= lv_rd_nxtb;
           lv_nxtb_q[lv_tag] <= lv_nxtb;
         end
       end

@@ -29,6 +29,7 @@ module slv_kbest_root (
   localparam COL = SLV_REAL_LEVELS - 1;
   localparam SPAN = SLV_KB_ROOT_DISC + 1;
   localparam PAIRS = SLV_K / 2;
+  localparam OUT_N = 16;
 
   input wire clk;
   input wire rst_n;
@@ -156,10 +157,11 @@ module slv_kbest_root (
   );
 
   // children list with next-level residuals, handed out two per cycle
-  reg [SLV_KB_SYMS_W-1:0] rt_syms_q;
-  reg [SLV_KB_CHILDREN*SLV_PED_W-1:0] rt_keys_q;
+  // padded to 16 entries so that every pair index stays inside
+  reg [OUT_N*SLV_PAM_W-1:0] rt_syms_q;
+  reg [OUT_N*SLV_PED_W-1:0] rt_keys_q;
   reg [SLV_KB_LEFT_W-1:0] rt_left_q;
-  reg [SLV_KB_CHILDREN*SLV_KB_C_W-1:0] rt_b_q;
+  reg [OUT_N*SLV_KB_C_W-1:0] rt_b_q;
   reg [SLV_KB_C_FLAT_W-1:0] rt_c_q;
   reg rt_tpar_q;
   wire [SLV_KB_TAB_FLAT_W-1:0] rt_po_rt;
@@ -178,10 +180,10 @@ module slv_kbest_root (
 
   always @(posedge clk) begin
     if (rt_po_valid) begin
-      rt_syms_q <= rt_po_syms;
-      rt_keys_q <= {rt_po_keys, rt_po_key0};
+      rt_syms_q <= {{(OUT_N - SLV_KB_CHILDREN) * SLV_PAM_W{1'b0}}, rt_po_syms};
+      rt_keys_q <= {{(OUT_N - SLV_KB_CHILDREN) * SLV_PED_W{1'b0}}, rt_po_keys, rt_po_key0};
       rt_left_q <= rt_po_left;
-      rt_b_q <= rt_b_next;
+      rt_b_q <= {{(OUT_N - SLV_KB_CHILDREN) * SLV_KB_C_W{1'b0}}, rt_b_next};
       rt_c_q <= rt_z_q;
       rt_tpar_q <= rt_po_tpar;
     end
