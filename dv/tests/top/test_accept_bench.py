@@ -26,9 +26,7 @@ ALL_VALID = (1 << VECTORS) - 1
 
 
 def figure(name, value, target=None):
-    text = f"FIGURE {name} = {value}" + (f" (target {target})" if target else "")
-    cocotb.log.info(text)
-    print(text, flush=True)
+    print(f"FIGURE {name} = {value}" + (f" (target {target})" if target else ""), flush=True)
 
 
 def bits_per_symbol(mod):
@@ -129,7 +127,7 @@ class SlotTraffic:
 
 
 def queue_symbol(env, symbol, y, tiles):
-    codes = to_codes(y)
+    codes = to_codes(y).tolist()
     beats = env.re.send_symbol(symbol, samples=lambda sc: [tuple(pair) for pair in codes[sc]])
     for tile in tiles:
         tile.completing_beat = beats[VECTORS * tile.tile + VECTORS - 1]

@@ -154,10 +154,14 @@ def lane_model_llrs(tile):
         from model import lane_model, nrec_model
     except ImportError as error:
         raise AssertionError(f"the bit-exact lane model cannot be loaded: {error}") from error
-    h = [[tuple(pair) for pair in row] for row in bench.to_codes(tile.h).tolist()]
+
+    def complex_codes(values):
+        codes = bench.to_codes(values).tolist()
+        return [[complex(i, q) for i, q in row] for row in codes]
+
     y = np.zeros((spec.SLV_TILE_VEC, spec.SLV_NUM_ANT), dtype=complex)
     y[tile.vectors] = tile.y[tile.vectors]
-    y = [[tuple(pair) for pair in vector] for vector in bench.to_codes(y).tolist()]
+    h, y = complex_codes(tile.h), complex_codes(y)
     nrec = nrec_model.nrec_word(ref.nvar_code(tile.nvar))
     internal = lane_model.lane_tile(h, y, tile.alloc.layers, tile.alloc.mod, tile.alloc.scale, nrec, 0)
     q = ref.bits_per_symbol(tile.alloc.mod)

@@ -88,13 +88,13 @@ async def four_symbols_sink_80_percent(dut):
     extra = bench.split_tiles(env.sink.beats, tiles, env.timer.strobes, errors)
     if extra:
         errors.append(f"{extra} LLR beats beyond the expected tiles")
-    strobe_cycle = {s.time: s.cycle for s in env.timer.strobes}
+    strobe_cycle = [s.cycle for s in env.timer.strobes]
     worst_margin = None
     missed = []
     for tile in tiles:
         if not tile.last or len(tile.beats) < tile.beat_count:
             continue
-        finish = tile.beats[-1].cycle - strobe_cycle[tile.beats[-1].time]
+        finish = tile.beats[-1].cycle - strobe_cycle[tile.symbol]
         margin = tile.alloc.deadline - finish
         worst_margin = margin if worst_margin is None else min(worst_margin, margin)
         if margin < 0:

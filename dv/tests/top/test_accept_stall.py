@@ -81,8 +81,8 @@ async def long_sink_stalls_mixed_tiles(dut):
     bench.figure("stall_llrs", f"{received_llrs} of {expected_llrs}")
     bench.fail_on(errors, monitor, env)
 
-    re_cycles = np.array([b.cycle for b in env.re.accepted])
-    longest_re_wait = int(np.diff(re_cycles).max()) - 1
+    accepted = env.re.accepted
+    longest_re_wait = max(b.cycle - a.cycle - 1 for a, b in zip(accepted, accepted[1:]) if a.symbol == b.symbol)
     most_tiles, most_beats = credit_peaks(tiles, env.sink.beats)
     bench.figure("stall_longest_re_wait_cycles", longest_re_wait, f"> {STALL_CYCLES[0] // 2}")
     bench.figure("stall_tiles_in_flight_max", most_tiles, f"<= {spec.SLV_SIDE_DEPTH}")
