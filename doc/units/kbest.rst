@@ -328,17 +328,17 @@ Synthesis
    * - Figure
      - Value
    * - cells
-     - 400,472
+     - 395,589
    * - registers
-     - 103,928
+     - 103,919
    * - area
-     - 58,571 um2
+     - 58,569 um2
    * - setup slack, layout estimate
-     - +5 ps
+     - +11 ps
    * - worst setup slack, ideal clock and fan-out wires, before buffering
-     - -538 ps, at the F2 squares of level 7
+     - -511 ps, at the F2 squares of level 7
    * - latest path by the layout estimate
-     - sorter head of level 6 through the parent-slot select to the F1 residual stage of level 5
+     - tile parity of the schedule through the table select to the F1 stage of the level-4 completion
 
 Known limitations
 -----------------
@@ -346,10 +346,8 @@ Known limitations
 - Slot 0 holds the K-best hard decision, which is not always the smallest
   distance in the window (see Candidate window).
 - The layout has not been run. Synthesis meets the clock only by its
-  estimate of the layout (see Synthesis), with 5 ps to spare. Before sizing
-  and buffering, the 16x16 squares of F2 miss it by up to 538 ps.
-- A parent-slot read with a tag of 10 to 15 is outside the 10 slots. It only
-  happens when the sorter head is invalid and the value is not used.
+  estimate of the layout (see Synthesis), with 11 ps to spare. Before sizing
+  and buffering, the 16x16 squares of F2 miss it by up to 511 ps.
 - The search is large (see Synthesis). Every level keeps 20 parent slots of
   about 500 bits, 16 squarers per PE-II and two constant sets.
 - The simulator takes three to four minutes to build the search testbench on
