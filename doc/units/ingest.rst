@@ -21,6 +21,11 @@ a symbol starts once ``tm_strobe_seen`` has its bit set. Any other first beat
 belongs to the next slot and waits for ``tm_commit``. Indices 14 and 15 carry
 no data and start without a strobe, so that they cannot hold the port.
 
+Index 0 is also held in a cycle with ``symbol_strobe`` and in the cycle after
+it. The pending table of a slot strobe shows in ``tm_pend_valid`` only two
+cycles after the strobe, and a symbol 0 offered in between would otherwise be
+matched against the old table when the old slot has started no symbol.
+
 A first beat whose index is not the one after the last symbol started, or not
 0 for the first symbol after a commit, raises ``ing_ev_sym_seq``. The symbol
 is still processed under the index in TUSER.
@@ -295,6 +300,10 @@ completing beat, and that a commit is taken only with ``ing_commit_ok``.
      - source ahead of the strobes, late symbol 13 under the old slot after
        the next slot strobe, symbol 0 held until the commit, a commit while
        dropped beats arrive
+     - pass
+   * - ``zero_after_empty_slot``
+     - symbol 0 offered in the cycle after a slot strobe, with no symbol
+       started in the old slot, waits for the commit
      - pass
    * - ``dispatcher_backpressure``
      - ``dsp_can_issue`` held low for 150 cycles twelve times and low half

@@ -179,8 +179,12 @@ module slv_ingest (
   // indices 14 and 15 carry no data and start without a strobe, so they cannot stall the port
   wire [SYM_SPACE-1:0] ing_strobe_pad = {{SYM_PAD{1'b1}}, tm_strobe_seen};
   wire ing_strobe_ok = ing_strobe_pad[ing_user_sym];
+  // index 0 also waits in a strobe cycle and the cycle after it, because the pending table
+  // of a slot strobe shows only two cycles later and the symbol would match the old table
+  reg ing_strobe_q;
+  wire ing_zero_hold = tm_pend_valid || symbol_strobe || ing_strobe_q;
   wire ing_belongs_act = tm_act_valid && (!ing_started_q || ing_user_sym > ing_last_sym_q)
-      && !(ing_user_sym == {SLV_SYM_W{1'b0}} && tm_pend_valid);
+      && !(ing_user_sym == {SLV_SYM_W{1'b0}} && ing_zero_hold);
   wire ing_flush_drop = ing_flush_q && (ing_user_sym == ing_flush_sym_q);
   wire ing_first_wait = s_re_tvalid && ing_idle && !ing_resync_q && !ing_flush_drop;
   wire [SLV_SYM_W-1:0] ing_seq_sym = ing_started_q ? ing_last_sym_q + 1'b1 : {SLV_SYM_W{1'b0}};
@@ -249,6 +253,14 @@ module slv_ingest (
   assign ing_cs_alloc = ing_next_alloc;
 
   // framing
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_strobe_q <= 1'b0;
+    end else begin
+      ing_strobe_q <= symbol_strobe;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ing_resync_q <= 1'b1;

@@ -21,6 +21,7 @@ SEED_INGEST_RESET = 2205
 SEED_INGEST_DATA_A = 2206
 SEED_INGEST_DATA_B = 2207
 SEED_INGEST_FULL_BAND = 2208
+SEED_INGEST_EMPTY_SLOT = 2209
 
 # nearest even period in picoseconds, the clock generator needs equal halves
 CLOCK_PS = 2714
@@ -52,6 +53,8 @@ class IngestBench:
         self.pend_valid = 0
         self.act_ctx = None
         self.pend_ctx = None
+        self.capture = None
+        self.strobe_sends = {}
         self.seen = 0
         self.pend_seen = 0
         self.next_slot = 7
@@ -133,13 +136,14 @@ class IngestBench:
                 self.port_en_cycle = 0
 
             # timing controller outputs for this cycle
-            commit = int(self.pend_valid and self.prev_commit_ok and self.rst_n)
+            capture = self.capture
+            commit = int(self.pend_valid and self.prev_commit_ok and self.rst_n and capture is None)
             strobe = self.strobes.pop(0) if (self.strobes and self.rst_n) else None
             dut.tm_commit.value = commit
             dut.symbol_strobe.value = int(strobe is not None)
             dut.tm_act_valid.value = self.act_valid
             dut.tm_pend_valid.value = self.pend_valid
-            dut.tm_strobe_seen.value = ALL_STROBES if self.pend_valid else self.seen
+            dut.tm_strobe_seen.value = ALL_STROBES if (self.pend_valid or capture is not None) else self.seen
             dut.tm_act_slot.value = self.act_ctx.slot if self.act_ctx else 0
             table = pack_table(self.act_ctx.entries) if self.act_ctx else 0
             if table != self.table_word:
@@ -165,6 +169,11 @@ class IngestBench:
                 self.act_valid = 1
                 self.pend_valid = 0
                 self.seen = self.pend_seen
+            if capture is not None:
+                self.pend_ctx = capture
+                self.pend_valid = 1
+                self.pend_seen = 1
+                self.capture = None
             time = TIME_BASE + cycle
             if strobe is not None:
                 kind, value = strobe
@@ -173,10 +182,12 @@ class IngestBench:
                     value.slot = self.next_slot
                     self.next_slot = (self.next_slot + 1) % 256
                     value.times[0] = time
-                    self.pend_ctx = value
-                    self.pend_valid = 1
-                    self.pend_seen = 1
+                    self.capture = value
                     self.ts[0] = time
+                    if value in self.strobe_sends:
+                        beats = self.strobe_sends.pop(value)
+                        self.stream += beats
+                        self.source.send_nowait(self.frame(beats))
                 else:
                     if self.pend_valid:
                         self.pend_seen |= 1 << value
@@ -249,9 +260,13 @@ class IngestBench:
         assert not frame, "a frame must end with tlast"
 
     async def send_frame(self, beats):
+        await self.source.send(self.frame(beats))
+
+    @staticmethod
+    def frame(beats):
         data = b"".join(beat.data.to_bytes(BYTES_PER_BEAT, "little") for beat in beats)
         user = [beat.sym for beat in beats for _ in range(BYTES_PER_BEAT)]
-        await self.source.send(AxiStreamFrame(data, tuser=user))
+        return AxiStreamFrame(data, tuser=user)
 
     async def drain(self, extra=40):
         await self.source.wait()
@@ -402,6 +417,27 @@ async def start_rules(dut):
 
 
 @cocotb.test(timeout_time=300, timeout_unit="us")
+async def zero_after_empty_slot(dut):
+    """Symbol 0 offered in the cycle after a slot strobe, when the old slot started nothing, waits for the commit."""
+    bench = IngestBench(dut, SEED_INGEST_EMPTY_SLOT)
+    bench.spacing = 4
+    await bench.start()
+    ctx_a = SlotContext([make_entry(0xA001, 0, 10)])
+    ctx_b = SlotContext([make_entry(0xB001, 0, 10, layers=1, mod=3)])
+    bench.slot_strobe(ctx_a)
+    await bench.strobes_done()
+    await bench.cycles(20)
+    assert len(bench.commit_cycles) == 1
+    bench.strobe_sends[ctx_b] = bench.symbol(ctx_b, 0)
+    bench.slot_strobe(ctx_b)
+    await bench.strobes_done()
+    await bench.drain()
+    bench.check()
+    strobe_cycle = [cycle for kind, _, cycle in bench.strobe_cycles if kind == "slot"][-1]
+    assert bench.first_accepts()[0] > bench.commit_cycles[1] > strobe_cycle + 1
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
 async def dispatcher_backpressure(dut):
     """dsp_can_issue held low stalls only completing beats, and nothing is lost."""
     bench = IngestBench(dut, SEED_INGEST_BACKPRESSURE)
@@ -487,7 +523,7 @@ async def reset_mid_symbol(dut):
     bench.cut_at_reset()
     bench.rst_n = 1
     bench.act_valid = bench.pend_valid = 0
-    bench.act_ctx = None
+    bench.act_ctx = bench.capture = None
     bench.seen = 0
 
     # the rest of the symbol is dropped up to its tlast, from the first cycle of port_en
@@ -513,7 +549,7 @@ async def reset_mid_symbol(dut):
     bench.cut_at_reset()
     bench.rst_n = 1
     bench.act_valid = bench.pend_valid = 0
-    bench.act_ctx = None
+    bench.act_ctx = bench.capture = None
     await bench.cycles(2)
     bench.port_en = 1
     ctx_3 = SlotContext([make_entry(0x7003, 1, 1)])
