@@ -13,7 +13,7 @@ Symbol framing
 
 A symbol starts with its first beat, whose TUSER names the symbol. The ingest
 then counts subcarriers 0 to 3,275 and ends the symbol after subcarrier 3,275,
-whatever TLAST says. The first beat waits at the port until the symbol may
+also when TLAST is missing there. The first beat waits at the port until the symbol may
 start. It belongs to the active slot when ``tm_act_valid`` is high, its index
 is above the last symbol started since the commit (or no symbol has started
 since the commit), and it is not index 0 while ``tm_pend_valid`` is high. Such
@@ -95,9 +95,9 @@ every tile whose erase bit is set.
 Flow control
 ------------
 
-``s_re_tready`` depends on internal state, on ``dsp_can_issue``, on
-``tm_commit`` and on the TUSER of a beat that would start a symbol. It never
-depends on TDATA. It is low only in these cases:
+``s_re_tready`` depends on internal state, on ``dsp_can_issue``,
+``tm_commit`` and ``symbol_strobe``, and on the TUSER of a beat that would
+start a symbol. It never depends on TDATA. It is low only in these cases:
 
 .. list-table::
    :header-rows: 1
@@ -124,7 +124,7 @@ Commit window
 formed and no erased tile is left to issue, and one of these holds:
 ``tm_act_valid`` is low, symbol 13 of the active slot has ended, or the beat
 waiting at the port is a first beat that belongs to the next slot. It is
-combinational from ``s_re_tvalid`` and ``s_re_tuser``. While a symbol is
+combinational from ``s_re_tvalid``, ``s_re_tuser`` and ``symbol_strobe``. While a symbol is
 being dropped after a missing TLAST, the ingest counts as between symbols.
 
 Framing errors and reset
@@ -191,7 +191,7 @@ Interface
    * - ``symbol_strobe``
      - in
      - 1
-     - ends the drop after reset
+     - ends the drop after reset, holds index 0
    * - ``tm_act_valid``, ``tm_pend_valid``, ``tm_commit``
      - in
      - 1
