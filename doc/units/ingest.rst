@@ -13,13 +13,13 @@ Symbol framing
 
 A symbol starts with its first beat, whose TUSER names the symbol. The ingest
 then counts subcarriers 0 to 3,275 and ends the symbol after subcarrier 3,275,
-also when TLAST is missing there. The first beat waits at the port until the symbol may
-start. It belongs to the active slot when ``tm_act_valid`` is high, its index
-is above the last symbol started since the commit (or no symbol has started
-since the commit), and it is not index 0 while ``tm_pend_valid`` is high. Such
-a symbol starts once ``tm_strobe_seen`` has its bit set. Any other first beat
-belongs to the next slot and waits for ``tm_commit``. Indices 14 and 15 carry
-no data and start without a strobe, so that they cannot hold the port.
+also when TLAST is missing there. The first beat waits at the port until the
+symbol may start. It belongs to the active slot when ``tm_act_valid`` is high,
+its index is above the last symbol started since the commit (or no symbol has
+started since the commit), and it is not index 0 while ``tm_pend_valid`` is
+high. Such a symbol starts once ``tm_strobe_seen`` has its bit set. Any other
+first beat belongs to the next slot and waits for ``tm_commit``. Indices 14 and
+15 carry no data and start without a strobe, so that they cannot hold the port.
 
 Index 0 is also held in a cycle with ``symbol_strobe`` and in the cycle after
 it. The pending table of a slot strobe shows in ``tm_pend_valid`` only two
@@ -124,8 +124,9 @@ Commit window
 formed and no erased tile is left to issue, and one of these holds:
 ``tm_act_valid`` is low, symbol 13 of the active slot has ended, or the beat
 waiting at the port is a first beat that belongs to the next slot. It is
-combinational from ``s_re_tvalid``, ``s_re_tuser`` and ``symbol_strobe``. While a symbol is
-being dropped after a missing TLAST, the ingest counts as between symbols.
+combinational from ``s_re_tvalid``, ``s_re_tuser`` and ``symbol_strobe``. While
+a symbol is being dropped after a missing TLAST, the ingest counts as between
+symbols.
 
 Framing errors and reset
 ------------------------
