@@ -27,6 +27,11 @@ def _digest(paths, args):
     return digest.hexdigest()
 
 
+def include_dir():
+    """rtl/include, or the folder named by SLV_TOP_INCLUDE when the sources come from elsewhere."""
+    return Path(os.environ.get("SLV_TOP_INCLUDE", slv_runner.RTL / "include"))
+
+
 def build_top(name="top"):
     """Build slv_top once per source state; parallel workers wait on a lock and share it."""
     sources = top_sources()
@@ -38,22 +43,22 @@ def build_top(name="top"):
     ]
     if os.environ.get("SLV_COVERAGE", "0") == "1":
         args += ["--coverage-line", "--coverage-user"]
-    includes = sorted((slv_runner.RTL / "include").glob("*.vh"))
+    includes = sorted(include_dir().glob("*.vh"))
     stamp = build_dir / "sources.sha256"
     digest = _digest(list(sources) + includes, args)
     with open(build_dir / "build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         if not stamp.exists() or stamp.read_text() != digest:
             runner = get_runner("verilator")
-            runner.build(sources=sources, includes=[slv_runner.RTL / "include"], hdl_toplevel="slv_top",
+            runner.build(sources=sources, includes=[include_dir()], hdl_toplevel="slv_top",
                          build_args=args, build_dir=build_dir, timescale=("1ns", "1ps"), always=True)
             stamp.write_text(digest)
     return build_dir
 
 
-def run_top(test_module, module_dir, testcase, seed, extra_env=None, build_name="top"):
-    """Run one cocotb test of `test_module` against the shared build of the top."""
-    build_dir = build_top(build_name)
+def run_top(test_module, module_dir, testcase, seed, extra_env=None, build_name=None):
+    """Run one cocotb test of `test_module` against the shared build of the top (SLV_TOP_BUILD names it)."""
+    build_dir = build_top(build_name or os.environ.get("SLV_TOP_BUILD", "top"))
     test_dir = build_dir / "runs" / f"{test_module}.{testcase}"
     test_dir.mkdir(parents=True, exist_ok=True)
     env = {"PYTHONPATH": os.pathsep.join([str(slv_runner.REPO / "dv"), str(Path(module_dir))])}

@@ -240,15 +240,17 @@ async def noise_reciprocal_per_slot(dut):
     await env.start()
     scenario = Scenario(SEED_NOISE_PER_SLOT)
     scenario.nvar = {0: 0.02, 1: 0.25}
-    table = [Allocation(0x77, 0, 4, layers=4, mod=QAM16, scale=16)]
+    table = [Allocation(0x77, 269, 4, layers=4, mod=QAM16, scale=16)]
+    first_subcarrier = 269 * spec.SLV_SC_PER_PRB
 
     await start_slot0(env, scenario, table)
     send_symbol(env, scenario, table, 0, 0)
     send_symbol(env, scenario, table, 0, 13)
     await env.apb.program_slot(table)
 
-    # slot 1's packet lands while symbol 13's last tiles are in the lanes
-    await wait_until(env, lambda: len(env.re.accepted) > 2 * spec.SLV_NUM_SC - 3000, 40000, "symbol 13 last tiles")
+    # slot 1's packet lands while symbol 13's tiles of this allocation are in the lanes
+    await wait_until(env, lambda: len(env.re.accepted) > spec.SLV_NUM_SC + first_subcarrier + 8, 40000,
+                     "symbol 13 reaching the allocation")
     send_channels(env, scenario, table, slot=1)
     await env.re.wait_idle(40000)
     await env.ch.wait_idle(40000)
@@ -257,13 +259,13 @@ async def noise_reciprocal_per_slot(dut):
     await env.re.wait_idle(40000)
     await env.wait_llr_idle()
     packet_cycles = [beat.cycle for beat in env.ch.accepted if beat.slot == 1]
-    issues = [beat.cycle for beat in env.re.accepted if beat.symbol == 13 and beat.subcarrier % 4 == 3
-              and beat.subcarrier < 48]
-    cocotb.log.info("measured: slot 1 packet taken in cycles %d to %d, last slot 0 tile issued in cycle %d",
-                    packet_cycles[0], packet_cycles[-1], issues[-1])
+    issues = [beat.cycle for beat in env.re.accepted[spec.SLV_NUM_SC:2 * spec.SLV_NUM_SC]
+              if beat.subcarrier % 4 == 3 and beat.subcarrier >= first_subcarrier]
+    cocotb.log.info("measured: slot 1 packet taken in cycles %d to %d, slot 0 symbol 13 tiles issued in cycles "
+                    "%d to %d", packet_cycles[0], packet_cycles[-1], issues[0], issues[-1])
     board = await finish(env, check_timing=True)
     assert not board.model.llr_agnostic, "no lane model, so the LLR scaling of each slot could not be compared"
-    assert packet_cycles[0] < issues[-1] + spec.TILE_LATENCY
+    assert issues[0] < packet_cycles[-1] and packet_cycles[0] < issues[-1] + spec.TILE_LATENCY
 
 
 def run(testcase, seed):
