@@ -81,8 +81,8 @@ class IngestBench:
         self.y_pending = None
         self.events = dict(tlast_missing=0, early_end=0, sym_seq=0, erased=0)
         self.tready_trace = []
-        self.kinds = None
-        self.check_kinds = True
+        self.kinds_cache = []
+        self.kinds_for = -1
         self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_re"), dut.clk, dut.rst_n,
                                       reset_active_level=False)
         self.source.log.setLevel(logging.WARNING)
@@ -208,8 +208,8 @@ class IngestBench:
             if commit:
                 assert int(dut.ing_commit_ok.value), f"commit taken at cycle {cycle} without ing_commit_ok"
                 assert not ready
-            if valid and not ready and self.port_en and not commit and self.kinds is not None:
-                kind = self.kinds[self.accepted] if self.accepted < len(self.kinds) else "first"
+            if valid and not ready and self.port_en and not commit:
+                kind = self.kinds()[self.accepted]
                 assert kind in ("first", "complete"), f"beat {self.accepted} ({kind}) refused at cycle {cycle}"
             if valid and ready:
                 self.accept_cycles.append(cycle)
@@ -275,22 +275,22 @@ class IngestBench:
             await self.cycles(10)
         await self.cycles(extra)
 
-    def enable_kinds(self):
-        self.kinds = IngestModel(nrec_for).run(self.stream_upcoming()).kinds
-
-    def stream_upcoming(self):
-        return self.stream
+    def kinds(self):
+        """Kind of every beat sent so far (first, complete or other), rerun when the stream grows."""
+        if self.kinds_for != len(self.stream):
+            self.kinds_cache = IngestModel(nrec_for).run(self.stream).kinds
+            self.kinds_for = len(self.stream)
+        return self.kinds_cache
 
     def first_accepts(self):
         """Cycle in which each symbol's first beat was taken, from the model's view of the stream."""
-        kinds = IngestModel(nrec_for).run(self.stream).kinds
-        return [cycle for kind, cycle in zip(kinds, self.accept_cycles) if kind == "first"]
+        return [cycle for kind, cycle in zip(self.kinds(), self.accept_cycles) if kind == "first"]
 
-    def check(self, skip_issues=0):
+    def check(self):
         """Compare every issue with the model run over the whole stream."""
         model = IngestModel(nrec_for).run(self.stream)
         expected = model.issues
-        got = self.issues[skip_issues:]
+        got = self.issues
         for index, (want, have) in enumerate(zip(expected, got)):
             for name, value in want["desc"].items():
                 assert have["desc"][name] == value, \
@@ -446,11 +446,9 @@ async def dispatcher_backpressure(dut):
                                                                               dmrs_mode=1)])
     bench.slot_strobe(ctx)
     await bench.strobes_done()
-    beats = bench.symbol(ctx, 0) + []
-    await bench.send(beats)
+    await bench.send(bench.symbol(ctx, 0))
     bench.symbol_strobe(1)
     await bench.send(bench.symbol(ctx, 1))
-    bench.enable_kinds()
     for _ in range(12):
         bench.hold_low = True
         before = len(bench.issues)
@@ -493,7 +491,6 @@ async def framing_errors(dut):
     # symbol 10 is cut at a tile boundary before any allocation
     beats += bench.symbol(ctx, 10, length=8, tlast=False) + bench.symbol(ctx, 11)
     await bench.send(beats)
-    bench.enable_kinds()
     await bench.drain()
     model = bench.check()
     assert model.events["tlast_missing"] == 2
@@ -594,7 +591,6 @@ async def full_band_rate(dut):
     bench.slot_strobe(ctx)
     await bench.strobes_done()
     await bench.send(bench.symbol(ctx, 0))
-    bench.enable_kinds()
     await bench.drain()
     bench.check()
     first_cycle = bench.first_accepts()[0]
