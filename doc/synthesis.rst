@@ -40,9 +40,9 @@ The port delays assume that the neighbouring logic launches and captures on
 of its outputs therefore has 0.40 of the period less the uncertainty, which
 is about 1,035 ps. ``rst_n`` of the top only clears the reset synchronizer,
 and ``rst_n`` of a unit is the synchronized reset, so neither is timed here.
-The synchronized reset of the top reaches about 360,000 asynchronous clear
-pins with no buffer tree. Its recovery and removal checks are left to the
-layout, where the tree is built.
+The synchronized reset of the top reaches 12,914 asynchronous clear pins and
+is left without a buffer tree. Its slew, load, recovery and removal are
+therefore left to the layout, where the tree is built.
 
 Running
 -------
@@ -63,10 +63,8 @@ Running
 
 Each run leaves the netlist, a one-line summary, the worst paths and the cell
 counts in its folder. The files and the settings are listed in
-``tools/README.rst``. The K-best search holds an array of more than 4,096
-bits in flops, and the default run refuses it (see the findings below). The
-figures of ``slv_kbest``, ``slv_lane`` and ``slv_top`` were therefore taken
-with ``SYNTH_MEMORY_BITS=8192``, marked (a) in the table.
+``tools/README.rst``. An array over 4,096 bits in flops is refused, because
+arrays of that size belong in the RAM wrappers.
 
 Reading the figures
 -------------------
@@ -92,10 +90,9 @@ layout.
 Results
 -------
 
-The figures below were measured at commit ``d7539e6`` with
+The figures below were measured at commit ``5dcadef`` with
 ``make synth-unit``, ``make synth-unit SYNTH_GOAL=speed`` and ``make synth``
-(the rows marked (a) with ``SYNTH_MEMORY_BITS=8192``). ``slv_top`` was not
-built for speed.
+with their default settings. ``slv_top`` was not built for speed.
 Areas are cell areas in um² and include the macros: 16 ``fakeram7_256x256``
 (44,030 um²) in the channel store and two ``fakeregfile_128x64`` (550 um²)
 in the output unit.
@@ -125,12 +122,12 @@ in the output unit.
      - +99
      - 1,002
    * - ``slv_ingest``
-     - 6,362
-     - 1,509
-     - 898
-     - +21
-     - +17
-     - 1,193
+     - 6,361
+     - 1,510
+     - 897
+     - +40
+     - +35
+     - 1,208
    * - ``slv_chan_store``
      - 14,924
      - 2,889
@@ -152,13 +149,13 @@ in the output unit.
      - +22
      - -506
      - 1,774
-   * - ``slv_kbest`` (a)
-     - 405,757
-     - 102,968
-     - 59,315
-     - +0
-     - -630
-     - 1,405
+   * - ``slv_kbest``
+     - 395,589
+     - 103,919
+     - 58,569
+     - +11
+     - -511
+     - 1,277
    * - ``slv_soft``
      - 56,668
      - 6,954
@@ -166,13 +163,13 @@ in the output unit.
      - +5
      - -353
      - 1,183
-   * - ``slv_lane`` (a)
-     - 595,276
-     - 113,575
-     - 80,878
-     - +12
-     - -642
-     - 1,920
+   * - ``slv_lane``
+     - 579,095
+     - 114,474
+     - 79,854
+     - +3
+     - -594
+     - 1,906
    * - ``slv_output``
      - 31,589
      - 8,206
@@ -180,12 +177,12 @@ in the output unit.
      - +39
      - +245
      - 914
-   * - ``slv_top`` (a)
-     - 1,916,398
-     - 360,136
-     - 300,505
-     - +34
-     - -986
+   * - ``slv_top``
+     - 1,874,773
+     - 362,858
+     - 298,529
+     - +75
+     - -891
      - not run
 
 .. list-table:: Latest path of the layout estimate
@@ -206,7 +203,7 @@ in the output unit.
    * - ``slv_ingest``
      - ``s_re_tuser[3]``
      - ``ing_issue``
-     - 8
+     - 11
    * - ``slv_chan_store``
      - ``u_nrec.nrec_norm_s1[8]``
      - ``u_nrec.nrec_product_s2[26]``
@@ -220,39 +217,40 @@ in the output unit.
      - ``qr_re_q[573]``
      - 53
    * - ``slv_kbest``
-     - ``g_level[6].u_level.g_bank[0].u_sort.ps_tag_q[0][0]``
-     - ``g_compl[5].u_compl.cp_ovf_s1[8]``
-     - 39
+     - ``kb_tl_q[51][3]``
+     - ``g_compl[4].u_compl.cp_ovf_s1[9]``
+     - 34
    * - ``slv_soft``
      - ``u_llr.soft_gain_s1[9]``
      - ``u_llr.soft_pp_hi_s2[927]``
      - 41
    * - ``slv_lane``
-     - ``u_qr.qr_ctrl_q[15]``
-     - ``u_qr.qr_re_q[746]``
-     - 48
+     - ``u_qr.qr_ctrl_q[8]``
+     - ``u_qr.qr_re_q[349]``
+     - 44
    * - ``slv_output``
-     - ``g_lane[1].u_lane.lane_rd_ptr_q[0]``
-     - ``g_lane[1].u_lane.lane_slot_q[0][213]``
+     - ``g_lane[1].u_lane.out_lane_rd_ptr_q[0]``
+     - ``g_lane[1].u_lane.out_lane_slot_q[0][213]``
      - 22
    * - ``slv_top``
-     - ``g_lane[1].u_lane.u_qr.qr_ctrl_q[15]``
-     - ``g_lane[1].u_lane.u_qr.qr_im_q[349]``
-     - 60
+     - ``g_lane[2].u_lane.u_qr.qr_ctrl_q[15]``
+     - ``g_lane[2].u_lane.u_qr.qr_im_q[546]``
+     - 56
 
 Open timing misses
 ------------------
 
 No unit misses 2.713 ns at the slow corner by the layout estimate, so no
 timing case is open. The shortest margin is that of ``slv_lane``, whose
-build for speed reaches 1,920 ps.
+build for speed reaches 1,906 ps. There the limit is the column norm stage
+of the QR sorter (``u_qr.u_sort.sort_power_s1`` to ``sort_norm_s2``).
 
 The rotation step of the QR engine is the latest path of ``slv_qr``,
 ``slv_lane`` and ``slv_top``. It starts at the row control register
 ``qr_ctrl_q``, selects the partner row's state (``rtl/lane/slv_qr.v``, the
 ``g_row`` generate block), takes the direction from the leading element in
 ``slv_cordic_dir`` and applies two micro-rotations in ``slv_cordic_pair``
-before it reaches ``qr_re_q`` and ``qr_im_q``. It runs through 48 to 60
+before it reaches ``qr_re_q`` and ``qr_im_q``. It runs through 44 to 56
 cells and meets the clock in the balanced build. It is the first path to
 check after a change to the rotation arithmetic.
 
@@ -265,29 +263,16 @@ Findings
    * - Unit
      - Finding
      - Effect
-   * - ``slv_kbest``
-     - The parent slot array ``lv_slot_keys_q`` of every level
-       (``rtl/lane/slv_kbest_level.v``) holds 20 words of 240 bits, 4,800 bits
-       in flops.
-     - The default run refuses ``slv_kbest``, ``slv_lane`` and ``slv_top``,
-       because arrays over 4,096 bits belong in the RAM wrappers. Splitting
-       the array by bank gives two arrays of 2,400 bits.
-   * - ``slv_kbest``
-     - The index of the slot arrays (``lv_slot_*_q``, 20 entries) and of the
-       three-entry ``kb_flip_*_q`` arrays in ``rtl/lane/slv_kbest.v`` can
-       pass the last entry.
-     - Simulation reads X there and the netlist any value. The index must be
-       shown never to pass the end, by an assertion or a guard.
-   * - ``slv_lane``, ``slv_dispatch``
-     - The same holds for the read of ``lane_z_q`` in ``rtl/lane/slv_lane.v``
-       and of ``dsp_lane_age_q`` (three entries) in
-       ``rtl/front/slv_dispatch.v``.
-     - As above.
-   * - ``slv_top``
-     - The synchronized reset drives 12,892 asynchronous clear pins with no
-       buffer tree.
-     - Expected before placement. Its slew and load limits are met only once
-       the layout builds the tree.
+   * - ``slv_lane``
+     - ``lane_feed_idx`` selects one of the three vectors held in
+       ``lane_z_q`` (``rtl/lane/slv_lane.v``) but has two bits, so the
+       value 3 reads past the end.
+     - Simulation reads X there and the netlist any value. An assertion that
+       the index stays below 3 would close it.
+   * - ``slv_dispatch``
+     - ``dsp_lane_ptr_q`` has two bits and indexes the three-entry
+       ``dsp_lane_age_q`` in the issue rule (``rtl/front/slv_dispatch.v``).
+     - As above, for the value 3 of the pointer.
 
 Not run
 -------
