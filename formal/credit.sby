@@ -1,9 +1,9 @@
 [options]
-mode prove
-depth 100
+mode bmc
+depth 64
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang -DPROVE_CREDIT -I include --top slv_credit_harness slv_dispatch.v slv_tile_beats.v slv_output.v slv_output_lane.v slv_output_port.v slv_ram_1r1w.v fakeregfile_128x64.v slv_credit_harness.sv

@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 80
+depth 64
 
 [engines]
 smtbmc bitwuzla

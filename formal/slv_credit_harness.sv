@@ -1,12 +1,12 @@
 module slv_credit_harness (
-    input logic         clk,
-    input logic         offer,
-    input logic [  3:0] offer_vmask,
-    input logic [  2:0] offer_layers,
-    input logic [  1:0] offer_mod,
-    input logic         offer_last,
-    input logic         sink_ready,
-    input logic [  7:0] watch_choice
+    input logic       clk,
+    input logic       offer,
+    input logic [3:0] offer_vmask,
+    input logic [2:0] offer_layers,
+    input logic [1:0] offer_mod,
+    input logic       offer_last,
+    input logic       sink_ready,
+    input logic [7:0] watch_choice
 );
 
   `include "slv_params.vh"
@@ -152,13 +152,13 @@ module slv_credit_harness (
     end else begin
       cycle_q <= cycle_q + 8'd1;
       if (|lane_start) begin
-        start_seq_q <= start_seq_q + 8'd1;
+        start_seq_q  <= start_seq_q + 8'd1;
         start_lane_q <= (start_lane_q == 2'd2) ? 2'd0 : start_lane_q + 2'd1;
       end
       if (tile_ret) leave_seq_q <= leave_seq_q + 8'd1;
       if (last_write) write_seq_q <= write_seq_q + 8'd1;
       if (issue && issue_seq_q == watch_seq) begin
-        watch_issue_q <= cycle_q;
+        watch_issue_q  <= cycle_q;
         watch_issued_q <= 1'b1;
       end
       last_stage_q <= {last_stage_q[0], u_output.out_win_valid_q && !u_output.out_win_more};
@@ -189,8 +189,8 @@ module slv_credit_harness (
   logic [SIDE_AW:0] side_used;
   logic [SIDE_AW:0] sched_used;
 
-  assign fifo_used = u_output.u_port.out_port_wr_ptr_q - u_output.u_port.out_port_rd_ptr_q;
-  assign side_used = u_output.u_port.out_side_wr_ptr_q - u_output.u_port.out_side_pop_ptr_q;
+  assign fifo_used  = u_output.u_port.out_port_wr_ptr_q - u_output.u_port.out_port_rd_ptr_q;
+  assign side_used  = u_output.u_port.out_side_wr_ptr_q - u_output.u_port.out_side_pop_ptr_q;
   assign sched_used = u_output.out_sched_wr_ptr_q - u_output.out_sched_rd_ptr_q;
 
   always_comb begin
