@@ -146,12 +146,17 @@ async def allocation_tables_and_commit(dut):
 
     irq_status = await env.apb.read_reg("IRQ_STATUS")
     irq = int(dut.irq.value)
+    status = await env.apb.read_reg("STATUS")
+    expected_status = ((1 << spec.SLV_ST_ACTIVE) | (3 << spec.SLV_ST_ACT_SLOT_LSB) | (3 << spec.SLV_ST_PEND_SLOT_LSB)
+                       | (3 << spec.SLV_ST_ACT_COUNT_LSB))
+    cocotb.log.info("measured: STATUS 0x%08x after the slot 3 commit, expected 0x%08x", status, expected_status)
     board = await finish(env, check_timing=True)
     slots = sorted({(t.slot, t.entry.rnti) for t in board.model.tiles})
     cocotb.log.info("measured: (slot, rnti) pairs detected %s, IRQ_STATUS 0x%x, irq %d", slots, irq_status, irq)
     assert {rnti for slot, rnti in slots if slot == 1} == {0x99, 0x21, 0x22}
     assert not any(slot == 2 for slot, _ in slots)
     assert (irq_status >> spec.SLV_IRQ_INVALID_DESC) & 1 and irq == 1
+    assert status == expected_status
 
 
 @cocotb.test()

@@ -98,6 +98,26 @@ async def registers_first_access_and_map(dut):
     expect(await env.apb.read(spec.SLV_REG_CNT_BASE), 0, what="counter after write")
     expect(await env.apb.read(spec.SLV_REG_ACTIVE_BASE), 0, what="active table after write")
 
+    # byte strobes, count limit, misaligned addresses
+    expect(await env.apb.write(spec.SLV_REG_ALLOC_COUNT, 5, strb=0b1110), what="write without lane 0")
+    expect(await env.apb.read(spec.SLV_REG_ALLOC_COUNT), 16, what="ALLOC_COUNT kept by PSTRB")
+    expect(await env.apb.write(spec.SLV_REG_ALLOC_COUNT, 17), slverr=True, what="ALLOC_COUNT above 16")
+    expect(await env.apb.write(spec.SLV_REG_ALLOC_COUNT, 32), slverr=True, what="ALLOC_COUNT of 32")
+    shadow_word = entry_address(spec.SLV_REG_SHADOW_BASE, 1, 3)
+    expect(await env.apb.write(shadow_word, 0xA5A5_5A5A, strb=0b0101), what="shadow byte write")
+    merged = (shadow[1][3] & 0xFF00_FF00) | 0x00A5_005A
+    expect(await env.apb.read(shadow_word), merged, what="shadow after byte write")
+    shadow[1][3] = merged
+    for addr in (spec.SLV_REG_ALLOC_COUNT + 1, spec.SLV_REG_SHADOW_BASE + 2, spec.SLV_REG_ID + 3):
+        expect(await env.apb.read(addr), slverr=True, what="misaligned read")
+        expect(await env.apb.write(addr, 0), slverr=True, what="misaligned write")
+    expect(await env.apb.read(spec.SLV_REG_CNT_CLEAR), 0, what="write-only CNT_CLEAR")
+    expect(await env.apb.write(spec.SLV_REG_ARM, 1), what="arm")
+    expect(await env.apb.read(spec.SLV_REG_ARM), 1, what="ARM read back")
+    expect(await env.apb.read(spec.SLV_REG_STATUS), 1 << spec.SLV_ST_ARMED, what="STATUS armed")
+    expect(await env.apb.write(spec.SLV_REG_ARM, 0), what="disarm")
+    expect(await env.apb.read(spec.SLV_REG_STATUS), 0, what="STATUS disarmed")
+
     # unmapped addresses
     for addr in UNMAPPED:
         expect(await env.apb.read(addr), slverr=True, what="unmapped read")
