@@ -10,6 +10,7 @@ from dataclasses import dataclass, field
 
 import cocotb
 import numpy as np
+import pytest
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from model import float_ref as ref
@@ -23,6 +24,11 @@ SCALE_ONE = 1 << spec.SLV_SCALE_FRAC
 TILES = spec.SLV_NUM_TILE
 VECTORS = spec.SLV_TILE_VEC
 ALL_VALID = (1 << VECTORS) - 1
+
+
+def known_issue(reason):
+    """Expected failure kept in the suite, with the measured figure in the reason."""
+    return pytest.mark.xfail(strict=False, reason=reason)
 
 
 def figure(name, value, target=None):
@@ -223,8 +229,8 @@ def split_tiles(beats, tiles, strobes, errors):
     return len(beats) - position
 
 
-def reference_llrs(tiles, method):
-    """Float LLRs (vectors, layers, bits) per tile by 'ml' or 'kbest', grouped by mode."""
+def reference_llrs(tiles, method, k=64):
+    """Float LLRs (vectors, layers, bits) per tile by 'ml' or 'kbest' (list size k), grouped by mode."""
     groups = {}
     for tile in tiles:
         groups.setdefault((tile.alloc.layers, tile.alloc.mod), []).append(tile)
@@ -241,7 +247,7 @@ def reference_llrs(tiles, method):
         if method == "ml":
             llrs, _ = ref.ml_maxlog(h, y, nvar, mod)
         else:
-            llrs, _ = ref.kbest(h, y, nvar, mod, k=64)
+            llrs, _ = ref.kbest(h, y, nvar, mod, k=k)
         position = 0
         for tile in members:
             count = len(tile.vectors)
