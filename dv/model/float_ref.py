@@ -1,9 +1,6 @@
 """Floating-point detection references, independent of the fixed-point lane.
 
-Exhaustive max-log ML, a real-valued K-best search with a wide list, the NR
-constellations from py3gpp and py3gpp's scalar soft demodulator. Every function
-works on numpy arrays of shape (vectors, ...), so a whole test set is handled
-in one call.
+Functions take arrays with the vector index first, so a test set is one call.
 """
 
 import numpy as np

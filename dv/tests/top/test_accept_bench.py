@@ -1,10 +1,4 @@
-"""Traffic, reference LLRs and port checks shared by the acceptance tests.
-
-Nothing here reads the design's internals. The expected tile sequence follows
-the specification (tiles of four subcarriers, allocations in table order, DMRS
-modes), the LLRs come from model.float_ref, and every figure is taken from
-handshake cycles seen by the testbench components.
-"""
+"""Traffic, reference LLRs and port checks shared by the acceptance tests."""
 
 from dataclasses import dataclass, field
 
@@ -21,9 +15,7 @@ from tb import SlvEnv
 # rms amplitude of a channel entry on the 7-fraction sample grid
 CHANNEL_GAIN = 4.0
 SCALE_ONE = 1 << spec.SLV_SCALE_FRAC
-TILES = spec.SLV_NUM_TILE
 VECTORS = spec.SLV_TILE_VEC
-ALL_VALID = (1 << VECTORS) - 1
 
 
 def known_issue(reason):

@@ -1,0 +1,317 @@
+Acceptance tests
+================
+
+The acceptance tests drive ``slv_top`` through its ports only and hold the
+detector to the use cases of the requirements: full-band detection, exact
+latency and soft accuracy. Expected LLRs come from floating-point references
+that share no code with the fixed-point lane, and every timing figure is taken
+from handshake cycles seen by the testbench.
+
+Floating-point references
+-------------------------
+
+``dv/model/float_ref.py`` holds the references. The NR constellations are
+taken from py3gpp's ``nrSymbolModulate``, and the PAM bit rule of the
+specification is checked against them for every modulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reference
+     - Method
+     - Used for
+   * - ``ml_maxlog``
+     - exhaustive max-log ML over every symbol combination, distances from
+       the Gram matrix, LLR = (d1 - d0) / nvar
+     - 16-QAM accuracy, and every mode with at most 65,536 combinations
+   * - ``kbest``
+     - real-valued K-best with K=64 on a norm-sorted QR (weakest layer
+       first), max-log over every leaf of the last level, a missing
+       counter-hypothesis placed 1,000 above the best distance
+     - 64-QAM and 256-QAM accuracy
+   * - ``py3gpp_llr``
+     - py3gpp's ``nrSymbolDemodulate`` on the one-layer matched-filter
+       estimate, rescaled to max-log
+     - the one-layer check
+
+py3gpp 0.6.0 has soft demodulation for BPSK, QPSK and 16-QAM only and no
+max-log or approximate option. Its soft output is the linear form
+``e / nVar`` times the component (``e / (2 nVar)`` for 16-QAM). Multiplied by
+``2 sqrt(2) / e`` for QPSK and ``8 / (sqrt(10) e)`` for 16-QAM it equals the
+max-log LLR wherever the max-log LLR is linear in the estimate: every QPSK
+bit, 16-QAM b2 and b3, and 16-QAM b0 and b1 while the component is below
+``2 / sqrt(10)`` in magnitude. Only those LLRs are compared.
+
+The references are checked by plain pytest in
+``dv/tests/unit/float_ref/test_float_ref.py``: ML against a brute-force loop,
+ML and K-best on noiseless vectors, K-best at K=64 equal to ML wherever the
+list holds every partial path (16-QAM with 2 layers, 64-QAM and 256-QAM with
+1 layer, QPSK with 3 layers), K-best within 0.5% of ML's signs for 4x4
+16-QAM, and the rescaled py3gpp output equal to ML on one layer.
+
+Stimulus
+--------
+
+The tests use the top-level environment in ``dv/tb/`` and share traffic,
+reference and port checks in ``dv/tests/top/test_accept_bench.py``.
+Channels are i.i.d. Rayleigh with an RMS entry of 4.0 on the 7-fraction
+sample grid (``CHANNEL_GAIN``). Four-layer received samples then have an RMS
+of 8 against a full scale of 256, and the R entries of 256-QAM stay well
+above the format's LSB. The references are given the quantized H, the quantized
+received samples and the noise variance after its 12-fraction coding, which
+are exactly what the design receives. SNR is the per-layer Es/N0 at each
+receive antenna, so the noise variance is ``CHANNEL_GAIN^2 / SNR``.
+
+Every LLR beat is checked against the expected tile sequence of the
+specification: allocations in table order, tiles of four subcarriers,
+valid masks from the DMRS mode, beats per tile, TKEEP on the last beat,
+TLAST on the last beat of each allocation in each symbol, and TUSER (UE,
+slot, symbol, a timestamp equal to ``time_count`` at one of the strobes, erase
+flag clear). A monitor fails the test on any unknown value on the LLR port
+while TVALID is high, and on an unknown ready output.
+
+Tests
+-----
+
+Each test prints its measured figures in lines of the form
+``FIGURE name = value (target ...)``. A test is run with, for example::
+
+   cd dv && SLV_BUILD_DIR=/work/build/accept python3 -m pytest -q tests/top/test_accept_latency.py
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass condition
+   * - ``full_band_single_symbol``
+     - one 273-PRB allocation, 4 layers, 256-QAM, sink always ready
+     - first RE handshake to last LLR beat at most 11,200 cycles
+   * - ``four_symbols_sink_80_percent``
+     - four symbols of four 4-layer 256-QAM allocations over the band, sink
+       ready 80% of cycles (seed 4402), strobes every 13,166 cycles
+     - every allocation's last beat of every symbol by its deadline, which is
+       the issue time of its last tile at 3 tiles per 40 cycles plus 280
+       cycles after the symbol strobe
+   * - ``exact_latency_random_tiles``
+     - two slots of eight symbols, eight allocations each covering all 16
+       layer and modulation pairs, random noise codes (1 and 65,535
+       included), random LLR scale, DMRS modes 0 and 1, and 30% of tiles with
+       a zero column, a repeated column, an all-zero H or a rank-one H
+     - every beat of every tile in the cycle the latency figure predicts, the
+       last one ``SLV_TILE_LAT`` after the tile's completing RE beat
+   * - ``soft_accuracy_16qam``, ``_64qam``, ``_256qam``
+     - 4x4 Rayleigh, three allocations at three SNRs, two slots, 2,016
+       vectors per SNR
+     - 16-QAM: 99% sign agreement with ML; all: raw BER at most 1.25 times
+       the reference's (zero LLRs count as errors)
+   * - ``one_layer_matches_py3gpp``
+     - one layer, QPSK at 1 dB and 16-QAM at 8 dB
+     - every compared LLR within 2 LSB plus 5% of the rescaled py3gpp value
+   * - ``singular_channels_deterministic``
+     - zero column, repeated column, all-zero and rank-one channels, the same
+       samples sent in two symbols
+     - no unknown value, both symbols give the same LLRs, the other layers of
+       the zero-column allocation detected noiselessly
+   * - ``minimum_noise_saturates``
+     - noise variance code 1, noiseless samples
+     - every LLR is +127 or -127 with the sign of the sent bit
+   * - ``modes_change_between_allocations``
+     - twelve adjacent allocations with changing layers and modulation,
+       DMRS mode 1 in the second symbol
+     - per allocation, bit errors at most 1.25 times the reference's plus 3
+   * - ``reversed_column_order``
+     - column norms increasing and decreasing with the layer index, 16-QAM
+     - 99% sign agreement with ML and every LLR equal to the bit-exact lane
+       model
+   * - ``long_sink_stalls_mixed_tiles``
+     - sixteen allocations alternating 1-layer QPSK (1-beat tiles) and
+       4-layer 256-QAM (8-beat tiles), sink stalls of 2,000 to 4,000 cycles
+     - every beat's sideband right, every LLR delivered, the RE port held
+       back, at most 16 tiles and 128 beats in flight at any issue
+
+Results
+-------
+
+The figures below were measured on the design at commit ``ba00ab0``, built
+with the options of ``dv/tb/runner.py``, with the tests' own seeds. Four tests
+stop at time 0 on a bound checker under their own simulator seed (see Known
+issues). Their figures were taken with the alternate simulator seed named in
+the known-issue reason, which changes only the random initial state, because
+the stimulus, channels and sink pacing come from the named stimulus seeds.
+Wall times were taken on a shared, heavily loaded 8-core machine.
+
+.. list-table:: Throughput and latency
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Target
+     - Result
+   * - full band, first RE to last LLR beat
+     - 11,091 cycles
+     - at most 11,200
+     - pass
+   * - full band, tiles and latency of every tile
+     - 819 tiles, 192 cycles each
+     - ``SLV_TILE_LAT``
+     - pass
+   * - four symbols with an 80%-ready sink, smallest deadline margin
+     - 94 cycles
+     - at least 0
+     - pass
+   * - tiles in the latency run
+     - 11,868 in two slots, all 16 modes
+     - at least 10,000
+     - pass
+   * - latency of those tiles
+     - 192 cycles for all 11,868, every beat in its predicted cycle
+     - ``SLV_TILE_LAT`` = 192, no variation
+     - pass
+   * - latency run length
+     - 182,482 cycles, 188 s wall
+     -
+     -
+
+.. list-table:: Soft accuracy, 2,016 vectors per SNR
+   :header-rows: 1
+
+   * - Modulation and SNR
+     - Sign agreement
+     - BER design
+     - BER reference
+     - Ratio
+     - Ratio of float K=10
+   * - 16-QAM 9 dB
+     - 0.9929
+     - 6.10e-2
+     - 5.71e-2 (ML)
+     - 1.067
+     - 1.022
+   * - 16-QAM 12 dB
+     - 0.9974
+     - 1.69e-2
+     - 1.55e-2 (ML)
+     - 1.092
+     - 1.064
+   * - 16-QAM 15 dB
+     - 0.9985
+     - 3.13e-3
+     - 1.95e-3 (ML)
+     - 1.603
+     - 1.683
+   * - 64-QAM 16 dB
+     - 0.9832
+     - 6.23e-2
+     - 5.56e-2 (K=64)
+     - 1.120
+     - 1.099
+   * - 64-QAM 19 dB
+     - 0.9961
+     - 1.65e-2
+     - 1.48e-2 (K=64)
+     - 1.113
+     - 1.127
+   * - 64-QAM 22 dB
+     - 0.9985
+     - 2.71e-3
+     - 1.86e-3 (K=64)
+     - 1.456
+     - 1.411
+   * - 256-QAM 22 dB
+     - 0.9863
+     - 5.80e-2
+     - 5.43e-2 (K=64)
+     - 1.068
+     - 1.033
+   * - 256-QAM 25 dB
+     - 0.9902
+     - 2.39e-2
+     - 1.94e-2 (K=64)
+     - 1.233
+     - 1.183
+   * - 256-QAM 28 dB
+     - 0.9959
+     - 5.57e-3
+     - 2.67e-3 (K=64)
+     - 2.087
+     - 2.110
+
+The sign agreement target (99% against ML) is met for 16-QAM at every SNR.
+The BER ratio target of 1.25 is met at the two lower SNRs of every
+modulation and missed at the highest. The float K-best at the design's K=10,
+run on the same vectors with the same list rule, misses it by the same amount,
+so the miss comes from the list size and not from the fixed-point datapath or
+the RTL. Zero LLRs (counted as errors) were at most 0.4% of the LLRs at the
+lowest SNR and below 0.01% at the highest.
+
+.. list-table:: Other checks
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Target
+     - Result
+   * - py3gpp, QPSK, largest error
+     - 0.86 LSB over 1,427 LLRs
+     - 2 LSB plus 5%
+     - pass
+   * - py3gpp, 16-QAM, largest error
+     - 1.08 LSB over 2,127 LLRs, 99.9% within 1 LSB
+     - 2 LSB plus 5%
+     - pass
+   * - singular channels, tiles differing on repeat
+     - 0 of 108
+     - 0
+     - pass
+   * - zero column, other layers correct
+     - 100%
+     - at least 99%
+     - pass
+   * - minimum noise, LLRs not at the saturated value
+     - 0 of 2,640
+     - 0
+     - pass
+   * - mode changes, bit errors per allocation
+     - equal to the reference in all twelve
+     - at most 1.25 times plus 3
+     - pass
+   * - sorted columns, sign agreement with ML
+     - 0.9991 (increasing), 0.9984 (decreasing)
+     - at least 0.99
+     - pass
+   * - sorted columns, tiles differing from the lane model
+     - 0 of 60
+     - 0
+     - pass
+   * - sink stalls, LLRs delivered
+     - 110,976 of 110,976
+     - all
+     - pass
+   * - sink stalls, most tiles and beats in flight
+     - 16 tiles, 128 beats
+     - 16 and 128
+     - pass
+   * - sink stalls, longest RE port wait within a symbol
+     - 3,829 cycles
+     - more than 1,000
+     - pass
+
+Known issues
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``soft_accuracy_16qam``, ``_64qam``, ``_256qam``
+     - BER ratio at the highest SNR is 1.603, 1.456 and 2.087 against 1.25.
+       The float K-best at K=10 gives 1.683, 1.411 and 2.110 on the same
+       vectors.
+   * - ``one_layer_matches_py3gpp``, ``singular_channels_deterministic``,
+       ``reversed_column_order``, ``soft_accuracy_16qam``
+     - under the test's own simulator seed a bound checker fires at time 0,
+       before any reset (``slv_chan_store_chk`` a_valid_rise,
+       ``slv_ingest_chk`` a_modes, ``slv_output_chk`` a_start_onehot and
+       a_fifo_bound), so the test fails before it starts
