@@ -169,7 +169,7 @@ Wall times were taken on a shared, heavily loaded 8-core machine.
      - ``SLV_TILE_LAT`` = 192, no variation
      - pass
    * - latency run length
-     - 182,482 cycles, 188 s wall
+     - 182,482 cycles, 188 s to 925 s wall with the machine's load
      -
      -
 
