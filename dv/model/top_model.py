@@ -577,7 +577,6 @@ def compare(expected, observed, resets=(), check_timing=False, max_errors=12):
         cut = epoch < len(resets) - 1
         if len(got) > len(want) or (not cut and len(got) != len(want)):
             result.error(f"epoch {epoch}: {len(got)} beats observed, {len(want)} predicted")
-        last_tile = None
         for position, (prediction, beat) in enumerate(zip(want, got)):
             result.beats_checked += 1
             where = (f"epoch {epoch} beat {position} (tile {prediction.tile.tile} beat {prediction.index}, "
@@ -600,9 +599,7 @@ def compare(expected, observed, resets=(), check_timing=False, max_errors=12):
                     result.error(f"{where}: handshake in cycle {beat.cycle}, expected {prediction.cycle} "
                                  f"(issue {prediction.tile.issue_cycle} + {spec.TILE_LATENCY})")
             if prediction.index == prediction.tile.beats() - 1 and prediction.tile.issue_cycle is not None:
-                if prediction.tile is not last_tile:
-                    result.latencies.append(beat.cycle - prediction.tile.issue_cycle)
-            last_tile = prediction.tile
+                result.latencies.append(beat.cycle - prediction.tile.issue_cycle)
             if len(result.errors) >= max_errors:
                 result.error("further comparison stopped")
                 return result

@@ -124,6 +124,9 @@ async def reset_drops_packet_remainder(dut):
     await env.start()
     scenario = Scenario(SEED_REMAINDER)
     wide = Allocation(0x7171, 0, 110, layers=1, mod=QPSK)
+
+    # slot 1 is made the write bank's slot so that the packet is taken before the reset
+    await env.apb.write_reg("SLOT_NEXT", 1)
     packet = env.ch.make_packet(**scenario.packet(0, wide, 1))
     env.ch.send(packet[:CUT_BEATS])
     await env.ch.wait_idle(40000)
