@@ -61,14 +61,22 @@ module slv_ingest_chk (
   localparam SC_LAST = SLV_NUM_SC - 1;
   localparam TILE_LAST = SLV_NUM_TILE - 1;
 
-  // past values are meaningless until one clock after reset
+  // the assertions arm one cycle after the first reset, because a random initial state
+  // may show an unreset design that no reset edge has yet cleared
   reg armed_q;
+  reg reset_seen_q;
+
+  initial begin
+    armed_q      = 1'b0;
+    reset_seen_q = 1'b0;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      armed_q <= 1'b0;
+      armed_q      <= 1'b0;
+      reset_seen_q <= 1'b1;
     end else begin
-      armed_q <= 1'b1;
+      armed_q <= reset_seen_q;
     end
   end
 
