@@ -80,8 +80,8 @@ the wide nets.
 
 The margin of a unit is shown by a second build with the speed goal, which
 reports the shortest period that the same RTL reaches under the same
-constraints. A unit whose period for speed is far below 2,713 ps can absorb
-the difference between the estimate and the layout.
+constraints. The difference between that period and 2,713 ps is the room
+left for what the layout adds beyond the estimate.
 
 Logic depth counts the cells from the launching register or input buffer to
 the capturing pin, including the buffers that the estimate leaves to the
