@@ -108,7 +108,3 @@ class LlrSink:
                 waiting = None
             ready = self.pacing(cycle + 1)
             self.dut.m_llr_tready.value = int(ready)
-
-    def forget_stall(self):
-        """Call at a reset, after which a beat may legally vanish."""
-        self.errors = [e for e in self.errors if "dropped" not in e]

@@ -74,9 +74,6 @@ class RadioTimer:
     def time_at(self, cycle):
         return (self.time_base + cycle) & ((1 << 64) - 1)
 
-    def slot_strobe_cycles(self):
-        return [s.cycle for s in self.strobes if s.slot]
-
     def next_strobe_cycle(self):
         """Cycle of the next periodic strobe, or None."""
         if self._periodic is None:

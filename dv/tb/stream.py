@@ -45,7 +45,6 @@ class StreamSource:
         self.queue = []
         self.accepted = []
         self.current = None
-        self.offered_cycles = 0
 
     def start(self):
         self.tvalid.value = 0
@@ -85,6 +84,4 @@ class StreamSource:
             if self.current is None and self.queue and self.pacing(cycle + 1):
                 self.current = self.queue.pop(0)
                 self._present(self.current)
-            if self.current is not None:
-                self.offered_cycles += 1
             self.tvalid.value = int(self.current is not None)

@@ -1,7 +1,6 @@
 from pathlib import Path
 
 import cocotb
-import pytest
 
 from model import spec_constants as spec
 from model.top_model import Allocation
