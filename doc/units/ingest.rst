@@ -266,8 +266,8 @@ Figures
      - 6,547 cycles (819 tiles, 3 + 8 x 818)
      - ``full_band_rate``
    * - synthesis at the slow corner, layout estimate
-     - 6,362 cells, 1,509 registers, worst slack +21 ps on the port path
-       from ``s_re_tuser`` to ``ing_issue``, +852 ps between registers
+     - 6,361 cells, 1,510 registers, worst slack +40 ps on the port path
+       from ``s_re_tuser`` to ``ing_issue``, +855 ps between registers
      - ``make synth SYNTH_TOP=slv_ingest``
 
 Verification
