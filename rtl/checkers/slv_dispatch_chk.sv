@@ -6,6 +6,7 @@ module slv_dispatch_chk #(
     input logic       rst_n,
     input logic       ing_issue,
     input logic       dsp_can_issue,
+    input logic [1:0] dsp_lane_ptr_q,
     input logic [2:0] dsp_lane_start,
     input logic [3:0] dsp_beats,
     input logic       dsp_has_beats,
@@ -38,6 +39,9 @@ module slv_dispatch_chk #(
       ing_issue |=> !ing_issue [* ISSUE_SPACING - 1]);
 
   // lane order and cadence
+  a_pointer_range :
+  assert property (@(posedge clk) disable iff (!rst_n) dsp_lane_ptr_q < 2'd3);
+
   a_round_robin :
   assert property (@(posedge clk) disable iff (!rst_n)
       ing_issue |-> ##LANE_IN_LAT dsp_lane_start == (3'b001 << $past(
@@ -91,6 +95,7 @@ bind slv_dispatch slv_dispatch_chk #(
     .rst_n            (rst_n),
     .ing_issue        (ing_issue),
     .dsp_can_issue    (dsp_can_issue),
+    .dsp_lane_ptr_q   (dsp_lane_ptr_q),
     .dsp_lane_start   (dsp_lane_start),
     .dsp_beats        (dsp_beats),
     .dsp_has_beats    (dsp_has_beats),
