@@ -272,7 +272,9 @@ Findings
    * - ``slv_dispatch``
      - ``dsp_lane_ptr_q`` has two bits and indexes the three-entry
        ``dsp_lane_age_q`` in the issue rule (``rtl/front/slv_dispatch.v``).
-     - As above, for the value 3 of the pointer.
+     - The bound checker asserts that the pointer stays below 3, so the read
+       past the end is covered in simulation. Synthesis still reports it,
+       because it does not read the checkers.
 
 Not run
 -------
