@@ -272,9 +272,9 @@ Findings
    * - ``slv_dispatch``
      - ``dsp_lane_ptr_q`` has two bits and indexes the three-entry
        ``dsp_lane_age_q`` in the issue rule (``rtl/front/slv_dispatch.v``).
-     - The bound checker asserts that the pointer stays below 3, so the read
-       past the end is covered in simulation. Synthesis still reports it,
-       because it does not read the checkers.
+     - The bound checker asserts that the pointer stays below 3, so a test
+       that reaches 3 fails. Synthesis still reports the read, because it
+       does not read the checkers.
 
 Not run
 -------
