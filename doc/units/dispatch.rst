@@ -127,6 +127,25 @@ After reset the pointer is at lane 0, both spacing counters are saturated, so
 a tile can be issued in the first cycle after the reset ends, and both credits
 are full.
 
+Timing
+------
+
+.. list-table:: Synthesis at the slow corner (``make synth SYNTH_TOP=slv_dispatch``)
+   :header-rows: 1
+
+   * - Cells
+     - Registers
+     - Area (um2)
+     - Worst setup slack (ps)
+   * - 4,324
+     - 2,074
+     - 804
+     - +82
+
+The longest path runs from ``ing_tile_desc`` through the beat count and the
+credit comparison to ``dsp_can_issue``, which the ingest uses in the same
+cycle.
+
 Verification
 ------------
 
