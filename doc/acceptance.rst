@@ -133,13 +133,15 @@ Each test prints its measured figures in lines of the form
 Results
 -------
 
-The figures below were measured on the design at commit ``ba00ab0``, built
-with the options of ``dv/tb/runner.py``, with the tests' own seeds. Four tests
-stop at time 0 on a bound checker under their own simulator seed (see Known
-issues). Their figures were taken with the alternate simulator seed named in
-the known-issue reason, which changes only the random initial state, because
-the stimulus, channels and sink pacing come from the named stimulus seeds.
-Wall times were taken on a shared, heavily loaded 8-core machine.
+The figures below were measured on the design at commits ``ba00ab0`` and
+``f75cab4``, built with the options of ``dv/tb/runner.py``, with the tests' own
+seeds, and were the same on both. Two tests stop at time 0 on a bound checker
+under their own simulator seed (see Known issues). Their figures were taken
+with the alternate simulator seed named in the known-issue reason, which
+changes only the random initial state, because the stimulus, channels and
+sink pacing come from the named stimulus seeds. Wall times were taken on a
+shared, heavily loaded 8-core machine. Through pytest, the minimum-noise and
+py3gpp tests took 27 minutes including the 14-minute build of the top.
 
 .. list-table:: Throughput and latency
    :header-rows: 1
@@ -309,9 +311,7 @@ Known issues
      - BER ratio at the highest SNR is 1.603, 1.456 and 2.087 against 1.25.
        The float K-best at K=10 gives 1.683, 1.411 and 2.110 on the same
        vectors.
-   * - ``one_layer_matches_py3gpp``, ``singular_channels_deterministic``,
-       ``reversed_column_order``, ``soft_accuracy_16qam``
-     - under the test's own simulator seed a bound checker fires at time 0,
-       before any reset (``slv_chan_store_chk`` a_valid_rise,
-       ``slv_ingest_chk`` a_modes, ``slv_output_chk`` a_start_onehot and
-       a_fifo_bound), so the test fails before it starts
+   * - ``reversed_column_order``, ``soft_accuracy_16qam``
+     - under the test's own simulator seed a bound checker of the output unit
+       fires at time 0, before any reset (``slv_output_chk`` a_start_onehot
+       and a_fifo_bound), so the test fails before it starts

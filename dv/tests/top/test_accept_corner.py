@@ -217,9 +217,6 @@ async def reversed_column_order(dut):
     assert not failures, "; ".join(failures)
 
 
-@bench.known_issue(
-    "slv_ingest_chk a_modes fires at time 0 under this seed's random initial state, before any reset. "
-    "With simulator seed 5801 the check passes.")
 def test_singular_channels_deterministic():
     run_top("test_accept_corner", Path(__file__).parent, "singular_channels_deterministic", SEED_SINGULAR)
 

@@ -68,8 +68,5 @@ async def one_layer_matches_py3gpp(dut):
     assert not failures, "; ".join(failures)
 
 
-@bench.known_issue(
-    "slv_chan_store_chk a_valid_rise fires at time 0 under this seed's random initial state, before any reset. "
-    "With simulator seed 5701 the check passes.")
 def test_one_layer_matches_py3gpp():
     run_top("test_accept_py3gpp", Path(__file__).parent, "one_layer_matches_py3gpp", SEED_PY3GPP)
