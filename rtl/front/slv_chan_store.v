@@ -70,27 +70,28 @@ module slv_chan_store (
   wire [ SLV_SLOT_W-1:0] cs_slot_diff = cs_user_slot - tm_wr_slot;
   wire                   cs_match = (cs_slot_diff == {SLV_SLOT_W{1'b0}});
   wire                   cs_late = cs_slot_diff[SLV_SLOT_W-1];
-  wire                   cs_wait = !cs_match && !cs_late;
-
-  assign s_ch_tready = port_en && !tm_commit && !tm_wr_retag && !cs_wait;
-  wire                  cs_accept = s_ch_tvalid && s_ch_tready;
 
   // packet framing
-  reg                   cs_pkt_q;
-  reg  [     ROW_W-1:0] cs_row_q;
-  reg  [SLV_TILE_W-1:0] cs_tile_q;
-  reg                   cs_over_q;
-  reg                   cs_late_seen_q;
-  reg                   cs_tile_ok_q;
-  reg                   cs_act_bank_q;
+  reg                    cs_pkt_q;
+  reg  [      ROW_W-1:0] cs_row_q;
+  reg  [ SLV_TILE_W-1:0] cs_tile_q;
+  reg                    cs_over_q;
+  reg                    cs_late_seen_q;
+  reg                    cs_tile_ok_q;
+  reg                    cs_act_bank_q;
 
-  wire                  cs_in_pkt = cs_user_sop || cs_pkt_q;
-  wire [     ROW_W-1:0] cs_row = cs_user_sop ? {ROW_W{1'b0}} : cs_row_q;
-  wire [SLV_TILE_W-1:0] cs_tile = cs_user_sop ? cs_user_tile : cs_tile_q;
-  wire                  cs_over = cs_user_sop ? (cs_user_tile > LAST_TILE) : cs_over_q;
-  wire                  cs_beat_ok = cs_in_pkt && cs_match && !cs_over;
-  wire                  cs_tile_ok = cs_beat_ok && (cs_row == {ROW_W{1'b0}} || cs_tile_ok_q);
-  wire                  cs_wr_bank = !cs_act_bank_q;
+  wire                   cs_in_pkt = cs_user_sop || cs_pkt_q;
+  wire [      ROW_W-1:0] cs_row = cs_user_sop ? {ROW_W{1'b0}} : cs_row_q;
+  wire [ SLV_TILE_W-1:0] cs_tile = cs_user_sop ? cs_user_tile : cs_tile_q;
+  wire                   cs_over = cs_user_sop ? (cs_user_tile > LAST_TILE) : cs_over_q;
+  wire                   cs_beat_ok = cs_in_pkt && cs_match && !cs_over;
+  wire                   cs_tile_ok = cs_beat_ok && (cs_row == {ROW_W{1'b0}} || cs_tile_ok_q);
+  wire                   cs_wr_bank = !cs_act_bank_q;
+
+  // beats outside a packet are dropped whatever their tag, so only packet beats wait
+  wire                   cs_wait = cs_in_pkt && !cs_match && !cs_late;
+  assign s_ch_tready = port_en && !tm_commit && !tm_wr_retag && !cs_wait;
+  wire cs_accept = s_ch_tvalid && s_ch_tready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -59,11 +59,11 @@ class ChanStoreModel:
 
     def beat(self, tdata, tlast, tuser, wr_slot):
         sop = field(tuser, SOP_LSB, 1)
+        if not (sop or self.in_packet):
+            return
         diff = slot_diff(field(tuser, SLOT_LSB, SLOT_W), wr_slot)
         assert diff == 0 or diff >= LATE_LIMIT, f"beat accepted while it should wait (diff {diff})"
         late = diff >= LATE_LIMIT
-        if not (sop or self.in_packet):
-            return
         if sop:
             self.row = 0
             self.tile = field(tuser, TILE_LSB, TILE_W)

@@ -7,7 +7,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
-from chan_store_model import NUM_TILE, ChanStoreModel, field, make_user, slot_diff, SLOT_LSB, SLOT_W, LATE_LIMIT
+from chan_store_model import (LATE_LIMIT, NUM_TILE, SLOT_LSB, SLOT_W, SOP_LSB, ChanStoreModel, field, make_user,
+                              slot_diff)
 from common import slv_runner
 
 SEED_CHAN_BUILD = 3300
@@ -41,6 +42,7 @@ class ChanBench:
         self.port_en = 0
         self.rst_n = 0
         self.port_en_cycle = 0
+        self.in_packet = False
         self.accept_cycles = []
         self.log = []
         self.prev_lookup = None
@@ -87,6 +89,7 @@ class ChanBench:
                 dut.rst_n.value = self.rst_n
                 if not self.rst_n:
                     self.log.append(("reset",))
+                    self.in_packet = False
 
             # slot controls
             commit = retag = 0
@@ -118,10 +121,13 @@ class ChanBench:
             if int(dut.s_ch_tvalid.value):
                 tuser = int(dut.s_ch_tuser.value)
                 diff = slot_diff(field(tuser, SLOT_LSB, SLOT_W), self.wr_slot)
-                waits = 0 < diff < LATE_LIMIT
+                in_packet = self.in_packet or field(tuser, SOP_LSB, 1)
+                waits = in_packet and 0 < diff < LATE_LIMIT
                 expect_ready = self.port_en and not commit and not retag and not waits
                 assert int(dut.s_ch_tready.value) == int(bool(expect_ready)), f"tready rule broken at cycle {cycle}"
                 if int(dut.s_ch_tready.value):
+                    if in_packet:
+                        self.in_packet = not int(dut.s_ch_tlast.value)
                     self.accept_cycles.append(cycle)
                     self.log.append(("beat", int(dut.s_ch_tdata.value), int(dut.s_ch_tlast.value), tuser,
                                      self.wr_slot))
@@ -319,7 +325,7 @@ async def commit_mid_packet(dut):
 
 @cocotb.test()
 async def reset_mid_packet(dut):
-    """After a reset the remainder of a cut packet is dropped until the next start of packet."""
+    """After a reset the remainder of a cut packet is dropped, whatever its tag, until the next start of packet."""
     bench = ChanBench(dut, SEED_CHAN_RESET)
     await bench.start()
     slot = bench.wr_slot
@@ -330,7 +336,8 @@ async def reset_mid_packet(dut):
     bench.port_en = 0
     await bench.cycles(3)
     bench.rst_n = 1
-    remainder = [(tdata, tuser & ~(1 << 38)) for tdata, tuser in long_packet[60:]]
+    # the remainder is tagged for a later slot, which must not hold it either
+    remainder = [(tdata, make_user(0, 200, 0x0100, slot + 1, False)) for tdata, _ in long_packet[60:]]
     await bench.send(remainder)
     await bench.cycles(2)
     assert not bench.accept_cycles or bench.accept_cycles[-1] < bench.cycle - 4
