@@ -8,7 +8,6 @@ from cocotb_tools.runner import get_runner
 from common import slv_runner
 
 # the power-on reset of ClockReset releases after about 13 ns
-BEFORE_RESET_NS = 10.0
 
 
 
@@ -69,31 +68,9 @@ def run_top(test_module, module_dir, testcase, seed, extra_env=None, build_name=
         env["SLV_LLR_AGNOSTIC"] = os.environ["SLV_LLR_AGNOSTIC"]
     env.update(extra_env or {})
     runner = get_runner("verilator")
-    try:
-        results = runner.test(test_module=test_module, hdl_toplevel="slv_top", hdl_toplevel_lang="verilog",
-                              build_dir=build_dir, test_dir=test_dir, seed=seed, testcase=testcase,
-                              plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"], extra_env=env)
-        slv_runner.check_results(results)
-    except (AssertionError, RuntimeError, SystemExit):
-        if stopped_before_reset(test_dir):
-            import pytest
-            pytest.xfail("known issue: a bound checker failed before the first reset had released, from the "
-                         "random initial state, so the test did not run")
-        raise
+    results = runner.test(test_module=test_module, hdl_toplevel="slv_top", hdl_toplevel_lang="verilog",
+                          build_dir=build_dir, test_dir=test_dir, seed=seed, testcase=testcase,
+                          plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"], extra_env=env)
+    slv_runner.check_results(results)
 
 
-def stopped_before_reset(test_dir, limit_ns=BEFORE_RESET_NS):
-    """True when the simulation ended before the testbench's first reset could release."""
-    import xml.etree.ElementTree as ET
-
-    files = list(Path(test_dir).glob("*.xml"))
-    if not files:
-        return False
-    for case in ET.parse(files[0]).getroot().iter("testcase"):
-        failure = case.find("failure")
-        if failure is None or "ended prematurely" not in (failure.get("message") or ""):
-            return False
-        stop = {p.get("name"): p.get("value") for p in case.iter("property")}.get("sim_time_stop")
-        if stop is None or float(stop) >= limit_ns:
-            return False
-    return True

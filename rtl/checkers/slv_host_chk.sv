@@ -38,36 +38,45 @@ module slv_host_chk (
   input wire [SLV_ALLOC_CNT_W-1:0] host_alloc_count_q;
   input wire [SLV_ATABLE_W-1:0] host_act_table;
 
+  // checks arm at the first reset, because the state before it is random
+  reg chk_armed_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chk_armed_q <= 1'b1;
+    end
+  end
+
   // apb requester behaviour
   a_enable_needs_select :
-  assert property (@(posedge clk) disable iff (!rst_n) s_apb_penable |-> s_apb_psel);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) s_apb_penable |-> s_apb_psel);
 
   a_setup_then_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
       s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable);
 
   // responses
   a_ready_is_port_enable :
-  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pready == port_en);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) s_apb_pready == port_en);
 
   a_error_only_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
       s_apb_pslverr |-> s_apb_psel && s_apb_penable && s_apb_pready);
 
   // timing controller contract
   a_capture_commit_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(tm_capture && tm_commit));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) !(tm_capture && tm_commit));
 
   a_slot_load_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) host_slot_load |=> !host_slot_load);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) host_slot_load |=> !host_slot_load);
 
   // register invariants
   a_irq_follows_status :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
       irq == |(host_irq_status_q & host_irq_mask_q));
 
   a_count_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) host_alloc_count_q <= SLV_NUM_ALLOC);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) host_alloc_count_q <= SLV_NUM_ALLOC);
 
   // every active entry passed validation
   genvar entry_idx;
@@ -81,13 +90,13 @@ module slv_host_chk (
           entry[SLV_AE_SYM_COUNT_LSB+:SLV_SYM_W];
 
       a_active_entry_valid :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
           entry[SLV_AE_VALID_LSB] |-> layers >= 1 && layers <= SLV_NUM_LAYER &&
           entry[SLV_AE_PRB_COUNT_LSB+:SLV_PRB_W] != 0 && prb_end <= SLV_NUM_PRB &&
           entry[SLV_AE_SYM_COUNT_LSB+:SLV_SYM_W] != 0 && sym_end <= SLV_NUM_SYM);
 
       a_inactive_entry_zero :
-      assert property (@(posedge clk) disable iff (!rst_n) !entry[SLV_AE_VALID_LSB] |-> entry == 0);
+      assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) !entry[SLV_AE_VALID_LSB] |-> entry == 0);
     end
   endgenerate
 

@@ -21,6 +21,15 @@ module slv_lane_chk #(
   input wire kb_cand_start;
   input wire lane_llr_valid;
 
+  // checks arm at the first reset, because the state before it is random
+  reg chk_armed_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chk_armed_q <= 1'b1;
+    end
+  end
+
   localparam int LastVec = (SLV_TILE_VEC - 1) * SLV_VEC_PERIOD;
   localparam int HistLen = SLV_LANE_LLR_LAT + LastVec;
   localparam int WinLat = SLV_QR_LAT + SLV_KB_LAT;
@@ -56,24 +65,24 @@ module slv_lane_chk #(
 
   // input cadence
   a_start_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_start |-> chk_since_start >= SLV_LANE_PERIOD);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) lane_start |-> chk_since_start >= SLV_LANE_PERIOD);
 
   a_search_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) kb_in_valid |-> chk_since_kb >= SLV_VEC_PERIOD);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) kb_in_valid |-> chk_since_kb >= SLV_VEC_PERIOD);
 
   // descriptor queue
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_held <= CTX_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) chk_held <= CTX_DEPTH);
 
   a_queue_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) kb_cand_start |-> chk_held > 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) kb_cand_start |-> chk_held > 0);
 
   // fixed schedule from lane start
   a_qr_time :
-  assert property (@(posedge clk) disable iff (!rst_n) qr_out_valid == started(SLV_QR_LAT));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) qr_out_valid == started(SLV_QR_LAT));
 
   a_window_time :
-  assert property (@(posedge clk) disable iff (!rst_n) kb_cand_start == (started(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) kb_cand_start == (started(
       WinLat
   ) || started(
       WinLat + SLV_VEC_PERIOD
@@ -84,7 +93,7 @@ module slv_lane_chk #(
   )));
 
   a_llr_time :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_llr_valid == (started(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) lane_llr_valid == (started(
       SLV_LANE_LLR_LAT
   ) || started(
       SLV_LANE_LLR_LAT + SLV_VEC_PERIOD

@@ -36,6 +36,15 @@ module slv_output_chk #(
     input logic [      3:0] lane_queue_used [3]
 );
 
+  // checks arm at the first reset, because the state before it is random
+  reg chk_armed_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chk_armed_q <= 1'b1;
+    end
+  end
+
   // counted from the schedule queue write, two cycles after the lane start
   localparam int LAST_WRITE_AGE = LLR_LAT + 30 + 3 - 2;
   localparam int LANE_QUEUE_DEPTH = 8;
@@ -52,65 +61,65 @@ module slv_output_chk #(
 
   // llr stream handshake
   a_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
       m_llr_tvalid && !m_llr_tready |=> m_llr_tvalid);
 
   a_data_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) m_llr_tvalid && !m_llr_tready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) m_llr_tvalid && !m_llr_tready |=> $stable(
       {m_llr_tdata, m_llr_tkeep, m_llr_tlast, m_llr_tuser}
   ));
 
   a_port_guard :
-  assert property (@(posedge clk) !port_en |-> !m_llr_tvalid);
+  assert property (@(posedge clk) disable iff (!chk_armed_q) !port_en |-> !m_llr_tvalid);
 
   a_keep_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
       m_llr_tvalid |-> m_llr_tkeep[0] && ((m_llr_tkeep & (m_llr_tkeep + 16'd1)) == 16'd0));
 
   // fifo and side queue bounds
   a_fifo_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(fifo_used) <= FIFO_BEATS);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) int'(fifo_used) <= FIFO_BEATS);
 
   a_fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid_q |-> int'(fifo_used) < FIFO_BEATS);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) beat_valid_q |-> int'(fifo_used) < FIFO_BEATS);
 
   a_fifo_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_re |-> fifo_used != 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) fifo_re |-> fifo_used != 0);
 
   a_side_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(side_used) <= SIDE_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) int'(side_used) <= SIDE_DEPTH);
 
   a_side_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) side_push |-> int'(side_used) < SIDE_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) side_push |-> int'(side_used) < SIDE_DEPTH);
 
   a_side_read_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_re |-> side_unread != 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) fifo_re |-> side_unread != 0);
 
   a_side_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) out_tile_ret |-> side_used != 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) out_tile_ret |-> side_used != 0);
 
   a_sched_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) sched_push |-> int'(sched_used) < SIDE_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) sched_push |-> int'(sched_used) < SIDE_DEPTH);
 
   for (genvar lane = 0; lane < 3; lane++) begin : g_lane
     a_lane_queue_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) int'(lane_queue_used[lane]) <= LANE_QUEUE_DEPTH);
+    assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) int'(lane_queue_used[lane]) <= LANE_QUEUE_DEPTH);
 
     // lanes flag every vector of a tile, padded ones included
     a_llr_on_schedule :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
         lane_llr_valid[lane] == |lane_capture[lane*4+:4]);
   end
 
   // windows in order and at a fixed offset
   a_start_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(dsp_lane_start));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) $onehot0(dsp_lane_start));
 
   a_window_disjoint :
-  assert property (@(posedge clk) disable iff (!rst_n) win_go |-> !win_more);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) win_go |-> !win_more);
 
   a_last_write_offset :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
       sched_push && sched_push_beats != 4'd0 |-> ##LAST_WRITE_AGE
       beat_valid_q && $past(
       win_valid_q && !win_more, 2
@@ -119,7 +128,7 @@ module slv_output_chk #(
   // the delay line is as long as the lane and exists only in simulation
   /* verilator lint_off TICKCOUNT */
   a_last_write_origin :
-  assert property (@(posedge clk) disable iff (!rst_n) win_valid_q && !win_more |-> ##2 $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) win_valid_q && !win_more |-> ##2 $past(
       sched_push, LAST_WRITE_AGE
   ));
   /* verilator lint_on TICKCOUNT */

@@ -38,61 +38,70 @@ module slv_timing_chk (
   input wire tm_wr_retag;
   input wire tm_ev_slot_skipped;
 
+  // checks arm at the first reset, because the state before it is random
+  reg chk_armed_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chk_armed_q <= 1'b1;
+    end
+  end
+
   // input pulses
   a_slot_strobe_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_strobe |=> !slot_strobe);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) slot_strobe |=> !slot_strobe);
 
   a_symbol_strobe_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) symbol_strobe |=> !symbol_strobe);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) symbol_strobe |=> !symbol_strobe);
 
   // capture and commit
   a_capture_after_strobe :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_strobe |=> tm_capture);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) slot_strobe |=> tm_capture);
 
   a_capture_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) tm_capture |=> !tm_capture);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) tm_capture |=> !tm_capture);
 
   a_commit_not_with_capture :
-  assert property (@(posedge clk) disable iff (!rst_n) !(tm_commit && tm_capture));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) !(tm_commit && tm_capture));
 
   a_commit_needs_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) tm_commit |-> tm_pend_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) tm_commit |-> tm_pend_valid);
 
   a_commit_when_allowed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
       tm_commit == (tm_pend_valid && ing_commit_ok && !tm_capture));
 
   a_commit_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) tm_commit |=> !tm_commit);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) tm_commit |=> !tm_commit);
 
   a_commit_empties_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) tm_commit |=> !tm_pend_valid && tm_act_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) tm_commit |=> !tm_pend_valid && tm_act_valid);
 
   a_pending_from_capture :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(tm_pend_valid) |-> $past(tm_capture));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) $rose(tm_pend_valid) |-> $past(tm_capture));
 
   a_active_stays :
-  assert property (@(posedge clk) disable iff (!rst_n) !$fell(tm_act_valid));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) !$fell(tm_act_valid));
 
   // events and strobe mask
   a_skip_only_at_capture :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
       tm_ev_slot_skipped == (tm_capture && tm_pend_valid));
 
   a_seen_full_while_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
       tm_pend_valid |-> tm_strobe_seen == {SLV_NUM_SYM{1'b1}});
 
   // channel bank tag
   a_write_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
       tm_wr_slot == (tm_pend_valid ? tm_pend_slot : tm_slot_next));
 
   a_retag_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) tm_wr_retag |=> !tm_wr_retag);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) tm_wr_retag |=> !tm_wr_retag);
 
   a_tag_change_announced :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) $changed(
       tm_wr_slot
   ) && !$past(
       tm_commit
@@ -101,7 +110,7 @@ module slv_timing_chk (
   ));
 
   a_load_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) host_slot_load |=> !host_slot_load);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) host_slot_load |=> !host_slot_load);
 
 endmodule
 
