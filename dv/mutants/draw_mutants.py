@@ -59,10 +59,14 @@ def candidate_lines(path):
         stripped = code.strip()
         if not stripped or stripped.startswith(SKIP_STARTS):
             continue
+        if "begin :" in code:
+            continue
         prefix, body = split_target(code)
         if body is None:
             continue
         for old, new in OPERATORS:
+            if old in (" + ", " - ") and "{(" in body:
+                continue
             if old in body:
                 mutated = prefix + body.replace(old, new, 1)
                 kind = "control" if CONTROL_WORDS.search(code) else "datapath"
@@ -109,14 +113,16 @@ def main():
     taken = {(r["file"], r["line"]) for r in rows}
     next_id = max([int(r["id"]) for r in rows] or [0]) + 1
 
-    for spec in args.unit:
+    for unit_index, spec in enumerate(args.unit):
         unit, test, files = spec.split("=", 2)
         pool = {"control": [], "datapath": []}
         for name in files.split(","):
             for number, old, new, kind in candidate_lines(REPO / "rtl" / name):
                 if (name, str(number)) not in taken:
                     pool[kind].append((name, number, old, new))
-        order = ["control", "datapath"] * args.per_unit
+        # alternate the first kind by unit so the table is half control logic
+        first, second = ("control", "datapath") if unit_index % 2 == 0 else ("datapath", "control")
+        order = [first, second] * args.per_unit
         picks = {kind: shuf(pool[kind], f"{args.seed_name}_{unit}_{kind}") for kind in pool}
         for kind in order[: args.per_unit]:
             if not picks[kind]:
