@@ -8,6 +8,7 @@ more than two are waived, or when a row no longer matches its line.
 import argparse
 import csv
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -57,7 +58,7 @@ def run_one(row, build):
         return row, "timeout", "wall-clock limit, not a kill"
     output = result.stdout + result.stderr
     (work / "pytest.log").write_text(output)
-    if "SLV_BUILD_FAILED" in output:
+    if re.search(r"^E\s+RuntimeError: SLV_BUILD_FAILED", output, re.MULTILINE):
         return row, "no-build", "does not build"
     if result.returncode == 0:
         return row, "survived", ""
