@@ -229,8 +229,5 @@ def test_modes_change_between_allocations():
     run_top("test_accept_corner", Path(__file__).parent, "modes_change_between_allocations", SEED_MODE_CHANGE)
 
 
-@bench.known_issue(
-    "slv_output_chk a_start_onehot fires at time 0 under this seed's random initial state, before any reset. "
-    "With simulator seed 6804 the check passes.")
 def test_reversed_column_order():
     run_top("test_accept_corner", Path(__file__).parent, "reversed_column_order", SEED_REVERSED)

@@ -106,9 +106,7 @@ async def soft_accuracy_256qam(dut):
 
 
 @bench.known_issue(
-    "slv_output_chk a_fifo_bound fires at time 0 under this seed's random initial state, before any reset. "
-    "With simulator seed 6601 the BER ratio at 15 dB is 1.603 (101 against 63 errors) against ML, "
-    "float K-best at K=10 gives 1.683")
+    "BER ratio at 15 dB is 1.603 (101 against 63 errors) against ML, float K-best at K=10 gives 1.683")
 def test_soft_accuracy_16qam():
     run_top("test_accept_soft", Path(__file__).parent, "soft_accuracy_16qam", SEED_SOFT_16QAM)
 

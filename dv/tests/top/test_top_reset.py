@@ -1,7 +1,6 @@
 from pathlib import Path
 
 import cocotb
-import pytest
 
 from model import spec_constants as spec
 from model.top_model import Allocation
@@ -153,7 +152,5 @@ def test_reset_mid_symbol_and_packet():
     run_top("test_top_reset", Path(__file__).parent, "reset_mid_symbol_and_packet", SEED_MID_TRAFFIC)
 
 
-@pytest.mark.xfail(strict=False, reason="known issue: after reset the channel store holds a non-start beat tagged "
-                   "for a later slot instead of dropping it")
 def test_reset_drops_packet_remainder():
     run_top("test_top_reset", Path(__file__).parent, "reset_drops_packet_remainder", SEED_REMAINDER)
