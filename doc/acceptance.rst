@@ -135,11 +135,11 @@ Results
 
 The figures below were measured on the design at commits ``ba00ab0`` and
 ``f75cab4``, built with the options of ``dv/tb/runner.py``, with the tests' own
-seeds, and were the same on both. Two tests stop at time 0 on a bound checker
-under their own simulator seed (see Known issues). Their figures were taken
-with the alternate simulator seed named in the known-issue reason, which
-changes only the random initial state, because the stimulus, channels and
-sink pacing come from the named stimulus seeds. Wall times were taken on a
+seeds, and were the same on both. Two tests then stopped at time 0 on a bound
+checker under their own simulator seed, and their figures were taken with an
+alternate simulator seed, which changes only the random initial state. The
+checkers have since been made to arm at the first reset, and the full suite
+passes under the tests' own seeds. Wall times were taken on a
 shared, heavily loaded 8-core machine. Through pytest, the minimum-noise and
 py3gpp tests took 27 minutes including the 14-minute build of the top.
 
@@ -311,7 +311,3 @@ Known issues
      - BER ratio at the highest SNR is 1.603, 1.456 and 2.087 against 1.25.
        The float K-best at K=10 gives 1.683, 1.411 and 2.110 on the same
        vectors.
-   * - ``reversed_column_order``, ``soft_accuracy_16qam``
-     - under the test's own simulator seed a bound checker of the output unit
-       fires at time 0, before any reset (``slv_output_chk`` a_start_onehot
-       and a_fifo_bound), so the test fails before it starts

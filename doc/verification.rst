@@ -224,87 +224,21 @@ Each cover point is reached by the named test and reported in its output.
 Results
 -------
 
-Two runs were made on RTL exported from a commit into a build folder. The
-first left the bound checkers out of the file list (commit ``3583857``), the
-second used ``rtl/slv_sim.f`` with every checker bound (commit ``4b2194c``)::
+The whole suite (unit and top-level tests, every bound checker in the build,
+random initial state) was run with ``make test`` at the commit that added the
+checkers' reset arming. It gave 76 passed, 3 expected failures and 2
+unexpected passes in 18 minutes 40 seconds on 5 workers. The expected
+failures are the three soft-accuracy tests listed below. The two unexpected
+passes were ``reset_drops_packet_remainder`` and ``reversed_column_order``,
+whose causes had been fixed (the channel store now drops beats outside a
+packet, and the checkers arm at the first reset), so their marks were
+removed. Every top-level test compared LLR values with the lane model.
 
-    cd dv && SLV_TOP_SOURCES=<snapshot>/sim.f SLV_TOP_INCLUDE=<snapshot>/rtl/include \
-        SLV_BUILD_DIR=<build> python3 -m pytest -n 2 -q -rxX tests/top/test_top_*.py
-
-LLR values were compared with the lane model in every test that ran. The
-model's own checks (``test_top_model.py``, 11 tests) pass in both.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 13 13 44
-
-   * - Test
-     - Without checkers
-     - With checkers
-     - Measured
-   * - ``registers_first_access_and_map``
-     - pass
-     - not run
-     - first read completed in cycle 8, ports ready from cycle 8
-   * - ``registers_access_on_ready_edge``
-     - pass
-     - not run
-     - write completed on the ready edge (cycle 14)
-   * - ``mixed_allocations_one_symbol``
-     - pass
-     - not run
-     - 105 tiles, 7,140 LLRs, latency 192 cycles on every timed tile
-   * - ``dmrs_modes_backpressure``
-     - pass
-     - pass
-     - 21 padded tiles, 151 sink stall cycles
-   * - ``allocation_tables_and_commit``
-     - pass
-     - not run
-     - strobe-cycle write captured, STATUS ``0x03030304``, IRQ_STATUS ``0x21``
-   * - ``framing_errors``
-     - pass
-     - not run
-     - counts 1 missing TLAST, 2 early ends, 1 out of sequence, 24 erased
-   * - ``missing_tlast_on_symbol_13``
-     - pass
-     - pass
-     - all 9 tiles of the next symbol 0 detected
-   * - ``symbol0_at_slot_start``
-     - pass
-     - pass
-     - symbol 0 offered the cycle after the strobe taken 3 cycles after it
-   * - ``sink_stall_across_slot_boundary``
-     - pass
-     - not run
-     - 2,818-cycle stall across the strobe, no early estimate taken
-   * - ``symbol13_one_cycle_after_slot_strobe``
-     - pass
-     - not run
-     - symbol 13 taken in the cycle after the slot strobe
-   * - ``skipped_slot_uses_own_estimates``
-     - pass
-     - not run
-     - one skipped slot, the tile without new estimates erased
-   * - ``noise_reciprocal_per_slot``
-     - pass
-     - pass
-     - next slot's packet taken while the old slot's tiles were in flight
-   * - ``reset_release_window``
-     - pass
-     - pass
-     - APB, RE and channel transfers first complete on the ready edge
-   * - ``reset_mid_symbol_and_packet``
-     - pass
-     - pass
-     - 330 tiles of the lost estimates erased, 6 tiles correct
-   * - ``reset_drops_packet_remainder``
-     - expected failure
-     - expected failure
-     - no remainder beat taken within 2,000 cycles
-
-"Not run" means that a bound checker stopped the simulation at time 0 or on
-the first clock edge, before the test had done anything (see known issues).
+The tile latency was 192 cycles on every timed tile of every test. The first
+APB, RE and channel transfers after reset complete on the fourth rising edge
+after ``rst_n`` rises. Symbol 0 offered in the cycle after the slot strobe is
+taken three cycles after the strobe, and symbol 13 offered one cycle after
+slot strobe N+1 is taken at once and detected under slot N.
 
 Known issues
 ------------
@@ -315,16 +249,13 @@ Known issues
 
    * - Test
      - Issue
-   * - ``reset_drops_packet_remainder``
-     - After a reset the channel store holds a beat without the
-       start-of-packet flag whose tag is ahead of the write bank, with TREADY
-       low, where the specification says such beats are dropped until a
-       start-of-packet beat. Marked as an expected failure.
-   * - eight top-level tests, depending on the seed
-     - A bound checker fails at time 0 or on the first clock edge from the
-       random initial state, before the synchronized reset has been asserted
-       (``a_start_spacing`` and ``a_unused_zero`` of ``slv_soft_chk``,
-       ``a_start_onehot`` of ``slv_output_chk``, ``a_modes`` of
-       ``slv_ingest_chk``, ``a_valid_rise`` of ``slv_chan_store_chk``). The
-       runner reports such a run as an expected failure with this reason,
-       because the test never started.
+   * - ``soft_accuracy_16qam``, ``_64qam``, ``_256qam``
+     - The raw bit-error rate at the highest SNR of each modulation is above
+       1.25 times the reference's (see the acceptance results). Marked as
+       expected failures with the measured ratio.
+
+The model takes the earliest possible commit, so tests keep channel packets
+away from the few cycles around a commit, where the model and the design may
+judge a beat differently. The STATUS ``deferred`` bit is not modelled, the
+interrupt is checked only for invalid descriptors, and the 32-bit counter wrap
+is not reached.
