@@ -18,6 +18,7 @@ SEED_SOFT_ERASE = 5103
 SEED_SOFT_SATURATION = 5104
 SEED_SOFT_FLOAT = 5105
 SEED_SOFT_RESET = 5106
+SEED_SOFT_ZERO_GAIN = 5107
 
 SLOTS = 20
 PER_CYCLE = 2
@@ -29,7 +30,7 @@ LLR_W = 13
 LLR_MAX = 4095
 MOD_NAMES = ("QPSK", "16QAM", "64QAM", "256QAM")
 MOD_ORDER = (4, 16, 64, 256)
-RTL_DIR = Path(__file__).resolve().parents[4] / "rtl"
+RTL_DIR = slv_runner.RTL
 
 
 def soft_latency():
@@ -124,7 +125,7 @@ def schedule(items, gaps):
     return starts
 
 
-async def run_windows(dut, items, starts, rng, reset_cycles=()):
+async def run_windows(dut, items, starts, rng, reset_cycles=(), probe=None):
     """Drive the windows at their start cycles and return the outputs seen, by cycle."""
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     dut.rst_n.value = 0
@@ -150,6 +151,8 @@ async def run_windows(dut, items, starts, rng, reset_cycles=()):
         await ReadOnly()
         if int(dut.soft_llr_valid.value):
             seen.append((cycle, unpack_llr(dut.soft_llr.value.to_unsigned())))
+            if probe is not None:
+                probe(dut)
     return seen
 
 
@@ -393,6 +396,43 @@ async def soft_float_max_log(dut):
             assert err <= tol, f"bit {b}: rtl {got[b]} float {value:.3f} tol {tol:.3f}"
         assert all(x == 0 for x in got[len(ref):])
     dut._log.info("worst error against float max-log: %.3f of tolerance", worst)
+
+
+@cocotb.test()
+async def soft_zero_gain(dut):
+    """A zero gain product gives zero llrs and the documented exponent g = 0 in the tail's shift."""
+    rng = np.random.default_rng(SEED_SOFT_ZERO_GAIN)
+    items = []
+    for n in range(24):
+        layers = int(rng.integers(1, 5))
+        mod = n % 4
+        cands = random_window(rng, layers, mod, invalid_prob=0.1)
+        mant = int(rng.integers(1 << 15, 1 << 16))
+        if n % 3 == 0:
+            scale = 0
+        elif n % 3 == 1:
+            scale = int(rng.integers(1, 256))
+            mant = 0
+        else:
+            scale = int(rng.integers(1, 256))
+        nrec = soft_model.nrec_code(mant, int(rng.integers(-32, 32)))
+        items.append(make_item(cands, layers, mod, scale, nrec, 0, random_perm(rng, layers)))
+    starts = schedule(items, [0] * len(items))
+
+    # the tail holds its gain and shift until the next vector's cycle 10, so they are read with the output
+    gains = []
+
+    def probe(dut):
+        gains.append((dut.u_llr.soft_gain_s1.value.to_unsigned(), dut.u_llr.soft_shift_s1.value.to_signed()))
+
+    seen = await run_windows(dut, items, starts, rng, probe=probe)
+    check_against_model(dut, items, starts, seen)
+    for n, (item, got) in enumerate(zip(items, gains)):
+        want = soft_model.gain(item["mod"], item["scale"], item["nrec"])
+        assert got == want, f"vector {n} mod {item['mod']} scale {item['scale']}: gain {got} want {want}"
+    zero = sum(1 for got in gains if got[0] == 0)
+    dut._log.info("%d of %d vectors with a zero gain product", zero, len(items))
+    assert zero >= 16
 
 
 @cocotb.test()
