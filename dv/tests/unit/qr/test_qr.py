@@ -282,6 +282,42 @@ async def reset_mid_tile(dut):
     assert (r, z, perm) == events[0][1]
 
 
+def assert_outputs_zero(dut, when):
+    for name in ("qr_out_r", "qr_out_z", "qr_out_perm", "qr_out_valid"):
+        value = getattr(dut, name).value
+        assert value.is_resolvable and int(value) == 0, f"{name} not zero {when}"
+
+
+@cocotb.test()
+async def reset_clears_outputs(dut):
+    """Outputs read zero during and after a reset, before any tile and after one."""
+    rng = np.random.default_rng(SEED_QR_RESET)
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    dut.rst_n.value = 0
+    dut.qr_in_valid.value = 0
+    await ClockCycles(dut.clk, 2)
+    await FallingEdge(dut.clk)
+    assert_outputs_zero(dut, "in reset")
+    dut.rst_n.value = 1
+    for cycle in range(3):
+        await FallingEdge(dut.clk)
+        assert_outputs_zero(dut, f"{cycle + 1} cycles after reset")
+
+    h, y = random_tile(rng, 4, 3)
+    starts, events = await run_tiles(dut, [(h, y, 4, 3)], [LANE_PERIOD], rng)
+    check_against_model(starts, events, [(h, y, 4, 3)])
+    assert int(dut.qr_out_r.value) != 0
+
+    # a second reset clears the held result
+    dut.rst_n.value = 0
+    await FallingEdge(dut.clk)
+    assert_outputs_zero(dut, "after a reset that follows a tile")
+    dut.rst_n.value = 1
+    await ClockCycles(dut.clk, 3)
+    await FallingEdge(dut.clk)
+    assert_outputs_zero(dut, "after the second reset")
+
+
 def test_qr():
     slv_runner.run("qr", "slv_qr", "test_qr", Path(__file__).parent, SOURCES, SEED_QR_SIM,
                    extra_sources=CHECKERS)
