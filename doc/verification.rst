@@ -259,3 +259,21 @@ away from the few cycles around a commit, where the model and the design may
 judge a beat differently. The STATUS ``deferred`` bit is not modelled, the
 interrupt is checked only for invalid descriptors, and the 32-bit counter wrap
 is not reached.
+
+Mutants
+-------
+
+``dv/mutants/mutants.csv`` lists 30 deliberate test bugs: one-line faults in
+the RTL, drawn with ``shuf`` by ``dv/mutants/draw_mutants.py`` from the
+units' sources, three per unit, 15 in control logic and 15 in the datapath,
+each with its old text, new text and the unit test that must catch it.
+``make mutants`` applies each to a copy of ``rtl/`` and runs that test. A
+build error or a wall-clock time-out does not count as a kill. The units
+whose rows run are listed in ``dv/mutants/active_units.txt``.
+
+In the run before the table's last changes, 24 were killed. Of the six that
+survived, three (rows 22 to 24) only survived because the soft-output test
+took its sources from a fixed path instead of the mutant's copy, and were
+killed once that was corrected, row 22 by the new ``soft_zero_gain`` test.
+Row 16 was killed by the new ``reset_clears_outputs`` QR test. Rows 10 and 19
+are waived as equivalent in use, with their reasons in the table.

@@ -429,6 +429,9 @@ state, and the bound checker ``rtl/checkers/slv_qr_chk.sv`` is live.
        modulation, bit-exact, with random data on the inputs between starts
    * - ``reset_mid_tile``
      - reset 24 cycles into a tile: no result for it, the next tile exact
+   * - ``reset_clears_outputs``
+     - R, Z, permutation and valid read zero in reset and after it before
+       any tile, and again after a second reset that follows a tile
 
 .. list-table:: Assertions of ``slv_qr_chk``
    :header-rows: 1

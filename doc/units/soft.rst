@@ -297,3 +297,9 @@ appears exactly ``SLV_SOFT_LAT`` cycles after its window started.
        Both are dropped, earlier vectors are delivered, and windows starting in
        the first cycle after reset and later are bit-exact.
      - pass
+   * - ``soft_zero_gain``
+     - 24 vectors over all modulations, 16 of them with a zero gain product
+       (scale 0 or mantissa 0). Bit-exact outputs, and the tail's gain and
+       shift probed against the model's, because a zero gain hides the shift
+       at the ports.
+     - pass
