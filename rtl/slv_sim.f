@@ -1,43 +1,13 @@
-+incdir+include
-back/slv_output.v
-back/slv_output_lane.v
-back/slv_output_port.v
-common/slv_ram_1r1w.v
-common/slv_ram_sp.v
-common/slv_sync_reset.v
-common/slv_tile_beats.v
-front/slv_chan_nrec_seed.v
-front/slv_chan_store.v
-front/slv_dispatch.v
-front/slv_host.v
-front/slv_host_tables.v
-front/slv_ingest.v
-front/slv_nrec.v
-front/slv_timing.v
-lane/slv_cordic_dir.v
-lane/slv_cordic_pair.v
-lane/slv_kbest.v
-lane/slv_kbest_compl.v
-lane/slv_kbest_const.v
-lane/slv_kbest_level.v
-lane/slv_kbest_pe2.v
-lane/slv_kbest_root.v
-lane/slv_lane.v
-lane/slv_ped_sort.v
-lane/slv_qr.v
-lane/slv_qr_sort.v
-lane/slv_soft.v
-lane/slv_soft_gain.v
-lane/slv_soft_llr.v
-slv_top.v
-sim/fakeram7_256x256.v
-sim/fakeregfile_128x64.v
+-F slv_top.f
+-F slv_macros.f
 checkers/slv_chan_store_chk.sv
 checkers/slv_dispatch_chk.sv
 checkers/slv_host_chk.sv
 checkers/slv_ingest_chk.sv
+checkers/slv_kbest_chk.sv
 checkers/slv_lane_chk.sv
 checkers/slv_output_chk.sv
+checkers/slv_ped_sort_chk.sv
 checkers/slv_qr_chk.sv
 checkers/slv_soft_chk.sv
 checkers/slv_timing_chk.sv

@@ -10,11 +10,14 @@ RTL = Path(os.environ.get("SLV_RTL_DIR", REPO / "rtl"))
 
 
 def read_filelist(name):
-    """Source paths of an rtl/ file list, relative entries taken from rtl/."""
+    """Source paths of an rtl/ file list, relative entries taken from rtl/; -F names a nested list."""
     sources = []
     for line in (RTL / name).read_text().splitlines():
         line = line.split("//")[0].strip()
         if not line or line.startswith("+incdir"):
+            continue
+        if line.startswith("-F "):
+            sources += read_filelist(line[3:].strip())
             continue
         sources.append(RTL / line)
     return sources
