@@ -224,9 +224,12 @@ Each cover point is reached by the named test and reported in its output.
 Results
 -------
 
-The whole suite (unit and top-level tests, every bound checker in the build,
-random initial state) was run with ``make test`` at the commit that added the
-checkers' reset arming. It gave 76 passed, 3 expected failures and 2
+The whole suite (unit and top-level tests, random initial state) was run with
+``make test`` at the commit that added the checkers' reset arming. The
+top-level build then bound every checker but those of the K-best search and
+the PED sorter, which the simulation file list had missed. With the list
+corrected, the corner-case acceptance tests and ``dmrs_modes_backpressure``
+were rerun with all checkers bound and pass. It gave 76 passed, 3 expected failures and 2
 unexpected passes in 18 minutes 40 seconds on 5 workers. The expected
 failures are the three soft-accuracy tests listed below. The two unexpected
 passes were ``reset_drops_packet_remainder`` and ``reversed_column_order``,
