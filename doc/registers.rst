@@ -55,22 +55,50 @@ Register map
      - IRQ_STATUS
      - W1C
      - 0
-     - ``[5:0]`` interrupt status, a 1 written clears the bit
+     - ``[9:0]`` interrupt status, a 1 written clears the bit
    * - ``0x018``
      - IRQ_MASK
      - RW
      - 0
-     - ``[5:0]`` interrupt enables, same bits as IRQ_STATUS
+     - ``[9:0]`` interrupt enables, same bits as IRQ_STATUS
    * - ``0x01C``
      - CNT_CLEAR
      - WO
      - 0
-     - ``[7:0]`` a 1 in bit ``n`` clears counter ``n``
+     - ``[11:0]`` a 1 in bit ``n`` clears counter ``n``
+   * - ``0x020``
+     - IN_DEADLINE
+     - RW
+     - ``0xFFFF``
+     - ``[15:0]`` cycles after a symbol strobe by which the symbol's first RE
+       must be accepted
+   * - ``0x024``
+     - EVLOG_STATUS
+     - RO, W1C
+     - 0
+     - ``[4:0]`` records in the event log (RO), ``[8]`` a record was lost
+       (W1C)
+   * - ``0x028``
+     - STATS_STATUS
+     - RO
+     - 0
+     - statistics page state, see Quality statistics
+   * - ``0x02C``
+     - STATS_ACK
+     - WO
+     - 0
+     - ``[0]`` a 1 releases the statistics page
+   * - ``0x030 + 4w``
+     - EVLOG_DATA\ *w*
+     - RO
+     - 0
+     - word ``w`` (0 to 3) of the oldest event record, a read of word 3 removes
+       the record
    * - ``0x040 + 4n``
      - CNT\ *n*
      - RO
      - 0
-     - event counter ``n`` (0 to 7), 32 bits, wraps to 0
+     - event counter ``n`` (0 to 11), 32 bits, wraps to 0
    * - ``0x100 + 16e + 4w``
      - SHADOW
      - RW
@@ -86,9 +114,13 @@ Register map
      - RO
      - 0
      - word ``w`` of pending entry ``e``
+   * - ``0x400 + 64a + 4w``
+     - STATS
+     - RO
+     - 0
+     - word ``w`` (0 to 15) of the published statistics of allocation ``a``
 
-The holes are ``0x020`` to ``0x03C``, ``0x060`` to ``0x0FC`` and ``0x400`` to
-``0xFFC``.
+The holes are ``0x070`` to ``0x0FC`` and ``0x800`` to ``0xFFC``.
 
 A write to SLOT_NEXT loads the slot number in the timing controller, and a read
 returns the number that the timing controller holds. A write of 1 to ARM arms
@@ -149,6 +181,18 @@ the table is captured.
    * - 5
      - COMMIT
      - every commit
+   * - 6
+     - LATE_INPUT
+     - a late-input event
+   * - 7
+     - LATE_OUTPUT
+     - a late-output event
+   * - 8
+     - EVLOG_LOST
+     - an event record that did not fit in the event log
+   * - 9
+     - STATS_READY
+     - a statistics page that becomes readable
 
 The ``irq`` output is a flop that equals the OR of ``IRQ_STATUS & IRQ_MASK``
 as both stand after each clock edge.
@@ -183,6 +227,20 @@ as both stand after each clock edge.
    * - 7
      - TILE_ISSUED
      - tiles issued to the lanes
+   * - 8
+     - LATE_INPUT
+     - late-input events of either cause
+   * - 9
+     - LATE_OUTPUT
+     - late-output events
+   * - 10
+     - EVLOG_LOST
+     - event records dropped because the event log was full
+   * - 11
+     - STATS_OVERRUN
+     - statistics pages replaced before software could read them
+
+Counter addresses ``0x070`` to ``0x07C`` are holes.
 
 Allocation entries
 ~~~~~~~~~~~~~~~~~~
@@ -270,6 +328,227 @@ A listed entry ``e`` is invalid when any of the following holds:
 Each invalid entry adds 1 to counter INVALID_DESC at the commit and sets
 IRQ_STATUS bit INVALID_DESC. Every commit sets IRQ_STATUS bit COMMIT.
 
+Deadlines
+~~~~~~~~~
+
+Deadlines are counted in cycles of ``clk`` from the cycle in which a symbol's
+strobe is sampled high (``slot_strobe`` for symbol 0, ``symbol_strobe`` for
+symbols 1 to 13), modulo 2\ :sup:`32`. The strobe of a symbol is the one whose
+``time_count`` became the symbol's timestamp. Symbol indices 14 and 15 have no
+strobe and are never checked.
+
+A late-input event of cause 0 is raised when the first RE beat of a symbol is
+accepted more than IN_DEADLINE cycles after the symbol's strobe. A late-input
+event of cause 1 is raised in every cycle in which a strobe is sampled high
+while a symbol is in progress. A symbol is in progress from the cycle after the
+handshake of its first beat up to and including the cycle of the handshake of
+the beat by which the ingest ends it, and after an early end up to and
+including the cycle in which its last erased tile is issued. Neither cause
+changes the data path, so the symbol is still detected, and the commit and bank
+swap are deferred as for any symbol in progress.
+
+A late-output event is raised when the LLR beat that carries TLAST (the last
+beat of an allocation in a symbol) is accepted more than the allocation's
+deadline cycles after the strobe of the beat's symbol. A beat accepted exactly
+deadline cycles after the strobe is on time. The deadline is the one in the
+allocation entry that the tile was issued with, so a later commit does not
+change it. Every late beat is delivered as usual.
+
+Every event counts in its counter and sets its IRQ_STATUS bit.
+
+Event log
+~~~~~~~~~
+
+The event log is a queue of 16 records, oldest first. A record is read as four
+words at EVLOG_DATA0 to EVLOG_DATA3, and the read of EVLOG_DATA3 removes it, so
+software reads the words in increasing order. The reads of words 0 to 2 have no
+side effect. While the log is empty every word reads 0, and a read of
+EVLOG_DATA3 removes nothing. Word 0 has bit 31 set whenever it shows a record.
+A record that is added to an empty log between the read of word 0 and the read
+of word 3 is removed by that read of word 3, so software reads word 3 only after
+word 0 has shown a record.
+
+.. list-table:: Event record
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Content
+   * - 0
+     - ``[3:0]``
+     - kind
+     - event kind, see below
+   * - 0
+     - ``[4]``
+     - cause
+     - for LATE_INPUT, 0 first RE after the input deadline and 1 symbol in
+       progress at the next strobe, otherwise 0
+   * - 0
+     - ``[11:8]``
+     - alloc
+     - allocation index
+   * - 0
+     - ``[15:12]``
+     - symbol
+     - symbol index
+   * - 0
+     - ``[23:16]``
+     - slot
+     - slot number
+   * - 0
+     - ``[31]``
+     - valid
+     - 1 for a record, 0 when the log is empty
+   * - 1
+     - ``[15:0]``
+     - rnti
+     - UE
+   * - 2
+     - ``[31:0]``
+     - time_lo
+     - ``time_count[31:0]`` in the cycle of the condition
+   * - 3
+     - ``[31:0]``
+     - time_hi
+     - ``time_count[63:32]`` in the cycle of the condition
+
+Fields that a kind does not name are 0.
+
+.. list-table:: Event kinds
+   :header-rows: 1
+   :widths: 6 16 38 40
+
+   * - Kind
+     - Name
+     - Fields
+     - Cycle of the condition
+   * - 1
+     - LATE_INPUT
+     - cause, slot (active slot), symbol
+     - cause 0, the handshake of the symbol's first beat; cause 1, the cycle in
+       which the strobe is sampled high
+   * - 2
+     - LATE_OUTPUT
+     - alloc, rnti, slot, symbol of the beat
+     - the handshake of the late beat
+   * - 3
+     - SLOT_SKIPPED
+     - slot (number of the replaced pending table)
+     - the cycle in which the slot strobe is sampled high
+   * - 4
+     - LATE_CHAN
+     - alloc, slot (the packet's tag)
+     - the handshake of the first beat of the packet that the channel store
+       drops as late
+   * - 5
+     - TLAST_MISSING
+     - slot (active slot), symbol
+     - the handshake of subcarrier 3,275 without TLAST
+   * - 6
+     - EARLY_END
+     - slot (active slot), symbol
+     - the handshake of the early TLAST beat, or the first cycle in which a
+       beat with another symbol index is offered during the symbol
+   * - 7
+     - SYM_SEQ
+     - slot (active slot), symbol (the index the symbol is detected under)
+     - the handshake of the symbol's first beat
+
+Erased tiles and invalid descriptors are counted but not logged, because there
+can be one per tile or per entry. Records of conditions in one cycle enter the
+log together, in increasing kind order, and records of different cycles enter
+in the order of their cycles. A record is readable by an access whose setup
+cycle follows the cycle of its condition by ``SLV_EVLOG_LAT`` cycles or more.
+
+When the log has room for fewer records than arrive in one cycle, the records
+with the lowest kinds are kept. Each record that does not fit adds 1 to counter
+EVLOG_LOST and sets EVLOG_STATUS bit 8 and IRQ_STATUS bit EVLOG_LOST. A record
+removed by a read in the same cycle frees its place for the records arriving in
+that cycle. Reset empties the log.
+
+Quality statistics
+~~~~~~~~~~~~~~~~~~
+
+Statistics are published once per slot as a page of 16 words per allocation of
+the slot's active table. The page that software sees is the front page. A newly
+formed page becomes the front page at once when no front page is waiting to be
+read, and otherwise waits behind it. A write of 1 to STATS_ACK releases the
+front page. The waiting page, if any, then becomes the front page, and otherwise
+the front page keeps its contents and STATS_STATUS bit 0 clears. A page formed while
+another page is already waiting replaces the waiting one and adds 1 to counter
+STATS_OVERRUN. The front page never changes while STATS_STATUS bit 0 is set,
+so every word that software reads between seeing that bit set and its write to
+STATS_ACK belongs to the same slot.
+
+.. list-table:: STATS_STATUS
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Content
+   * - ``[0]``
+     - ready
+     - the front page holds a publication that has not been released
+   * - ``[1]``
+     - waiting
+     - a newer page waits behind the front page
+   * - ``[15:8]``
+     - slot
+     - slot number of the front page
+   * - ``[31:16]``
+     - seq
+     - publication number of the front page, 1 for the first after reset,
+       modulo 65,536
+
+IRQ_STATUS bit STATS_READY is set in the cycle in which a page becomes the
+front page.
+
+.. list-table:: Statistics page, words of allocation ``a``
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Content
+   * - 0
+     - ``[15:0]``
+     - rnti
+     - UE of entry ``a`` of the slot's active table
+   * - 0
+     - ``[18:16]``
+     - layers
+     - layers of the entry
+   * - 0
+     - ``[24]``
+     - valid
+     - entry ``a`` was valid in the slot's active table
+   * - 1
+     - ``[15:0]``
+     - tiles
+     - tiles of the allocation that were accumulated
+   * - 1
+     - ``[31:16]``
+     - erased
+     - erased tiles of the allocation, left out of every sum
+   * - 2 to 5
+     - ``[21:0]``
+     - sinr
+     - post-detection SINR of layer ``w - 2``
+   * - 6 to 9
+     - ``[21:0]``
+     - evm
+     - EVM of layer ``w - 6``
+   * - 10 to 15
+     -
+     -
+     - read as 0
+
+The formats of sinr and evm, the moment a page is formed and the accumulator
+widths are given in the specification, section Quality statistics. A layer at
+or above the allocation's layer count, or of an allocation without an
+accumulated tile, reads as 0. An invalid entry reads as all zeros.
+
 Concurrent accesses
 ~~~~~~~~~~~~~~~~~~~
 
@@ -310,6 +589,22 @@ cycle). Where it meets other activity in that cycle, the result is as follows.
        to the next slot strobe
    * - Read of STATUS, PENDING or ACTIVE in a capture or commit cycle
      - the values before the capture or commit
+   * - Read of EVLOG_DATA3 that removes the last record in the cycle that an
+       event record is added
+     - the read returns the removed record's word, and the new record is the
+       oldest from the next cycle
+   * - Read of EVLOG_DATA3 of a full log in the cycle that an event arrives
+     - the record is kept, in the place freed by the read
+   * - EVLOG_STATUS write of 1 to bit 8 in the cycle that a record is lost
+     - the bit stays set
+   * - IN_DEADLINE write completing in the cycle before a first beat's
+       handshake or earlier
+     - the check of that beat uses the written value
+   * - STATS_ACK write in the cycle that a page is formed
+     - the release takes effect first, and the new page is then placed as
+       described in Quality statistics
+   * - Read of a STATS word in the cycle that the front page changes
+     - the word of the page before the change
 
 A SLOT_NEXT write reaches the timing controller one cycle after the access
 completes. That is why its boundary is one cycle earlier than the shadow's.

@@ -8,5 +8,21 @@ localparam SLV_EV_EARLY_END = 3;
 localparam SLV_EV_SYM_SEQ = 4;
 localparam SLV_EV_ERASED_TILE = 5;
 localparam SLV_EV_TILE_ISSUED = 6;
-localparam SLV_EV_NUM = 7;
+localparam SLV_EV_LATE_INPUT = 7;
+localparam SLV_EV_LATE_OUTPUT = 8;
+localparam SLV_EV_NUM = 9;
+
+// event log record kinds, 0 is never logged
+localparam SLV_LOG_KIND_W = 4;
+localparam [SLV_LOG_KIND_W-1:0] SLV_LOG_LATE_INPUT = 4'd1;
+localparam [SLV_LOG_KIND_W-1:0] SLV_LOG_LATE_OUTPUT = 4'd2;
+localparam [SLV_LOG_KIND_W-1:0] SLV_LOG_SLOT_SKIPPED = 4'd3;
+localparam [SLV_LOG_KIND_W-1:0] SLV_LOG_LATE_CHAN = 4'd4;
+localparam [SLV_LOG_KIND_W-1:0] SLV_LOG_TLAST_MISSING = 4'd5;
+localparam [SLV_LOG_KIND_W-1:0] SLV_LOG_EARLY_END = 4'd6;
+localparam [SLV_LOG_KIND_W-1:0] SLV_LOG_SYM_SEQ = 4'd7;
+localparam SLV_LOG_DEPTH = 16;
+
+// cycles between a symbol strobe and a deadline check, modulo 2^32
+localparam SLV_CYCLE_W = 32;
 /* verilator lint_on UNUSEDPARAM */
