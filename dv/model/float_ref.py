@@ -307,3 +307,212 @@ def sign_agreement(llrs, reference):
     reference = np.asarray(reference)
     agree = (np.sign(llrs) == np.sign(reference)) & (llrs != 0)
     return float(agree.mean())
+
+
+# ---------------------------------------------------------------------------
+# Detection order study (dv/model/ordering_study.py). Nothing above uses these.
+
+def layer_gram(h, nvar=None):
+    """Complex Gram matrix H^H H (n, layers, layers), plus nvar I when nvar is given (MMSE)."""
+    h = np.asarray(h, dtype=np.complex128)
+    gram = np.einsum("nrk,nrl->nkl", h.conj(), h)
+    if nvar is not None:
+        nvar = np.broadcast_to(np.asarray(nvar, dtype=np.float64), (h.shape[0],))
+        gram = gram + nvar[:, None, None] * np.eye(h.shape[2])
+    return gram
+
+
+def principal_minors(gram):
+    """Determinants of every principal minor of the Gram matrices, keyed by the layer subset.
+
+    The squared norm of column l after projecting out the columns of a set S is
+    det(G[S+l]) / det(G[S]), so every sorted-QR order is a sequence of
+    comparisons between minors of one size.
+    """
+    from itertools import combinations
+    layers = gram.shape[1]
+    minors = {(): np.ones(gram.shape[0])}
+    for size in range(1, layers + 1):
+        for subset in combinations(range(layers), size):
+            index = np.array(subset)
+            minors[subset] = np.linalg.det(gram[:, index[:, None], index[None, :]]).real
+    return minors
+
+
+def minor_order(gram, rule):
+    """Layer order (n, layers), position 0 first in the QR (detected last).
+
+    rule "sqrd_min": Wuebben's SQRD, at every step the remaining column with the
+    smallest norm after the eliminations so far (strongest layer at the root).
+    "sqrd_max": the same greedy choice with the largest norm.
+    "blast": the optimal successive-cancellation order (V-BLAST), chosen from
+    the root down: the layer detected next is the one with the largest norm
+    after projecting out all other undetected layers.
+    Ties go to the lower original layer.
+    """
+    minors = principal_minors(gram)
+    count, layers = gram.shape[0], gram.shape[1]
+    order = np.zeros((count, layers), dtype=np.int64)
+    for n in range(count):
+        if rule in ("sqrd_min", "sqrd_max"):
+            chosen = []
+            for _ in range(layers):
+                rest = [l for l in range(layers) if l not in chosen]
+                keys = [minors[tuple(sorted(chosen + [l]))][n] for l in rest]
+                pick = int(np.argmin(keys)) if rule == "sqrd_min" else int(np.argmax(keys))
+                chosen.append(rest[pick])
+            order[n] = chosen
+        elif rule == "blast":
+            remaining = list(range(layers))
+            last = []
+            for _ in range(layers):
+                # norm of l after the others in `remaining` = det(G[rem]) / det(G[rem - l]);
+                # the largest norm has the smallest det(G[rem - l])
+                keys = [minors[tuple(x for x in remaining if x != l)][n] for l in remaining]
+                pick = remaining[int(np.argmin(keys))]
+                last.append(pick)
+                remaining.remove(pick)
+            order[n] = last[::-1]
+        else:
+            raise ValueError(rule)
+    return order
+
+
+def ordered_qr(h, layer_order):
+    """QR of the real channel with the layers in the given order (n, layers), as sorted_qr."""
+    count, rows, cols = h.shape
+    layer_order = np.asarray(layer_order)
+    perm = np.stack([2 * layer_order, 2 * layer_order + 1], axis=2).reshape(count, cols)
+    return real_ordered_qr(h, perm)
+
+
+def real_ordered_qr(h, perm):
+    """QR of the real channel with its real columns in the order perm (n, 2 layers)."""
+    permuted = np.take_along_axis(h, perm[:, None, :], axis=2)
+    q, r = np.linalg.qr(permuted)
+    signs = np.where(np.diagonal(r, axis1=1, axis2=2) < 0, -1.0, 1.0)
+    r = r * signs[:, :, None]
+    q = q * signs[:, None, :]
+    return q, r, perm
+
+
+def _slice_pam(estimate, mod):
+    top = (2 << mod) - 1
+    return np.clip(2 * np.floor(estimate / 2) + 1, -top, top)
+
+
+def lane_search(r, z, mod, k=10, discards=1, leaf_discards=False):
+    """Floating-point model of the lane's search, hard decision only.
+
+    Real-valued K-best from the last row of r up, K survivors per level (the K
+    smallest children of all survivors, which the on-demand enumeration finds
+    exactly), the `discards` best discarded paths of every level but the last
+    (an int, or one count per real column) completed to full length by their first child (ZF-SIC) at every remaining
+    level. Returns the smallest-distance path of the final list and the
+    completed paths, the one whose bits set every LLR sign, as PAM values per
+    real column of r (n, columns), and its distance. The last level's
+    counter-hypotheses are children of the best parent, so they never have a
+    smaller distance than the best leaf and are left out.
+    """
+    r = np.asarray(r, dtype=np.float64)
+    z = np.asarray(z, dtype=np.float64)
+    count, cols = z.shape
+    values, _ = pam_table(mod)
+    values = values.astype(np.float64)
+    width = values.size
+    paths = np.zeros((count, 1, cols))
+    ped = np.zeros((count, 1))
+    extra_paths, extra_ped = [], []
+    rows = np.arange(count)[:, None]
+    for col in range(cols - 1, -1, -1):
+        parents = paths.shape[1]
+        b = z[:, col, None] - np.einsum("nj,npj->np", r[:, col, col + 1:], paths[:, :, col + 1:])
+        e = b[:, :, None] - r[:, col, col, None, None] * values
+        child = (ped[:, :, None] + e ** 2).reshape(count, -1)
+        extra = discards if np.isscalar(discards) else discards[col]
+        take = min(k + extra, child.shape[1])
+        order = np.argsort(child, axis=1, kind="stable")[:, :take]
+        parent = order // width
+        symbol = values[order % width]
+        new_paths = paths[rows, parent]
+        new_paths[:, :, col] = symbol
+        new_ped = child[rows, order]
+        survivors = min(k, take)
+        if col > 0 or leaf_discards:
+            for d in range(survivors, take):
+                path = new_paths[:, d].copy()
+                dist = new_ped[:, d].copy()
+                for c in range(col - 1, -1, -1):
+                    bb = z[:, c] - np.einsum("nj,nj->n", r[:, c, c + 1:], path[:, c + 1:])
+                    diag = r[:, c, c]
+                    a = _slice_pam(np.divide(bb, diag, out=np.zeros_like(bb), where=diag > 0), mod)
+                    path[:, c] = a
+                    dist = dist + (bb - diag * a) ** 2
+                extra_paths.append(path)
+                extra_ped.append(dist)
+        paths = new_paths[:, :survivors]
+        ped = new_ped[:, :survivors]
+    all_paths = np.concatenate([paths] + [p[:, None] for p in extra_paths], axis=1)
+    all_ped = np.concatenate([ped] + [d[:, None] for d in extra_ped], axis=1)
+    best = np.argmin(all_ped, axis=1)
+    return all_paths[np.arange(count), best], all_ped[np.arange(count), best]
+
+
+def kbest_hard(r, z, mod, k=64):
+    """Best leaf of the plain breadth-first K-best on r and z (that of kbest), PAM values (n, columns)."""
+    return lane_search(r, z, mod, k=k, discards=0)[0]
+
+
+def ml_hard(h, y, mod, chunk=512):
+    """Exhaustive ML hard decision, symbol indices (n, layers), by slicing the first layer of a QR.
+
+    Equals the argmin of ml_maxlog: for every combination of the other layers
+    the best first-layer symbol is the nearest point, because the first column
+    of the triangular factor only meets that layer. The other layers'
+    residuals are built row by row, from the last.
+    """
+    h = np.asarray(h, dtype=np.complex128)
+    y = np.asarray(y, dtype=np.complex128)
+    count, _, layers = h.shape
+    points, _ = constellation(mod)
+    c = np.sqrt(MOD_NORM_SQ[mod])
+    scaled = points * c  # odd-integer QAM
+    size = points.size
+    m = 2 << mod
+    lookup = np.zeros((m, m), dtype=np.int64)
+    for i, point in enumerate(scaled):
+        re, im = int(np.round(point.real)), int(np.round(point.imag))
+        lookup[(re + m - 1) // 2, (im + m - 1) // 2] = i
+    grid = np.stack(np.meshgrid(*([np.arange(size)] * (layers - 1)), indexing="ij"), axis=-1).reshape(-1, layers - 1)
+    out = np.empty((count, layers), dtype=np.int64)
+    for start in range(0, count, chunk):
+        stop = min(start + chunk, count)
+        n = stop - start
+        q, rr = np.linalg.qr(h[start:stop] / c)
+        z = np.einsum("nrc,nr->nc", q.conj(), y[start:stop])
+        # residual of row i over layers i..layers-1, as an array indexed by those layers
+        dist = np.zeros((n,) + (1,) * (layers - 1))
+        for row in range(layers - 1, 0, -1):
+            e = z[:, row].reshape((n,) + (1,) * (layers - 1)).astype(np.complex128)
+            for col in range(row, layers):
+                shape = [n] + [1] * (layers - 1)
+                shape[col] = size
+                e = e - rr[:, row, col].reshape((n,) + (1,) * (layers - 1)) * scaled.reshape(shape[1:])[None]
+            dist = dist + np.abs(e) ** 2
+        u = z[:, 0].reshape((n,) + (1,) * (layers - 1)).astype(np.complex128)
+        for col in range(1, layers):
+            shape = [1] * (layers - 1)
+            shape[col - 1] = size
+            u = u - rr[:, 0, col].reshape((n,) + (1,) * (layers - 1)) * scaled.reshape(shape)[None]
+        u = u / rr[:, 0, 0].reshape((n,) + (1,) * (layers - 1))
+        a = _slice_pam(u.real, mod) + 1j * _slice_pam(u.imag, mod)
+        dist = dist + np.abs(rr[:, 0, 0].reshape((n,) + (1,) * (layers - 1)) * (u - a)) ** 2
+        dist = np.broadcast_to(dist, (n,) + (size,) * (layers - 1)).reshape(n, -1)
+        a = np.broadcast_to(a, (n,) + (size,) * (layers - 1)).reshape(n, -1)
+        best = dist.argmin(axis=1)
+        a0 = a[np.arange(n), best]
+        re = np.round(a0.real).astype(np.int64)
+        im = np.round(a0.imag).astype(np.int64)
+        out[start:stop, 0] = lookup[(re + m - 1) // 2, (im + m - 1) // 2]
+        out[start:stop, 1:] = grid[best]
+    return out
