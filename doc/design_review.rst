@@ -123,3 +123,101 @@ the test or run that covers it. Tests are named by file and function under
        taken at issue. Statistics, which would need the reciprocal per slot,
        are later work.
      - ``top/test_top_slots.py`` noise_reciprocal_per_slot
+
+Ordering plan
+-------------
+
+The ordering plan of the QR engine chapter (a real-valued sorted QR by
+pivoted Cholesky in place of the CORDIC array, chosen by the detection order
+study) was reviewed by a reviewer who had no part in it and was given only the
+requirements and the plan. The plan is not built. Its fixes are written into
+the plan's section Review outcome, and the tests named below are to be written
+with the build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Case
+     - Failing case on the plan
+     - Severity
+     - Fix
+     - Covered by
+   * - Q1
+     - A weak layer nearly collinear with a strong one is pivoted first. Its
+       Gram diagonal keeps about 4 significant bits in the 20-bit word, so a
+       stronger column with a true R diagonal of 2.6 is declared dead and the
+       order changes. R transposed times R is off by 6.2% and z by up to
+       1,500 LSB.
+     - High
+     - Gram words of about 28 bits with 26 fractional bits, and a dead-pivot
+       threshold relative to the column's own norm.
+     - to be written: directed QR tiles with near-collinear and rank-one
+       channels against a floating-point greedy order
+   * - Q2
+     - A diagonal channel with one layer 47 dB below the others loses that
+       layer to the fixed 4 LSB dead-pivot threshold, and all its LLRs are 0.
+     - Medium
+     - As Q1, with a stated column dynamic range of 60 dB.
+     - to be written: orthogonal layers at -36 to -54 dB against numpy
+   * - Q3
+     - With fewer than four layers, a zero column or a zero channel, the norm
+       of z is 0.27 to 0.99 of the norm of the scaled y, so the invariant on
+       the norm of Z no longer holds.
+     - High
+     - Carry the norm of y through the update and output the residual, so the
+       invariant becomes the norm of z plus the residual.
+     - to be written: QR checker assertion on every tile
+   * - Q4
+     - The requirements name a CORDIC Givens and Householder QR. The plan
+       replaces it.
+     - High
+     - The change needs the customer's agreement before it is built. Until
+       then the CORDIC QR stays and the ratio miss stays a known issue.
+     - decision pending
+   * - Q5
+     - On singular tiles the plan's R is correct but differs from
+       ``numpy.linalg.qr`` on the dead columns, so a comparison with numpy
+       would fail a correct design.
+     - Medium
+     - Compare with numpy on the live columns only, check dead rows and
+       columns for zero and R transposed times R against the permuted Gram
+       matrix on every tile.
+     - to be written: QR unit tests on singular tiles
+   * - Q6
+     - The three-level compare tree over seven signed 20-bit values takes
+       about 3.0 to 3.4 ns against 2.713 ns.
+     - Medium
+     - Compare all 21 pairs in parallel and form the one-hot pivot with a
+       six-input AND.
+     - to be run: synthesis of the QR engine at the slow corner
+   * - Q7
+     - On the ten-times sample the chosen option gives 1.35 at 64-QAM 22 dB,
+       so it misses 1.25 on a larger sample even where the acceptance seeds
+       pass.
+     - Medium
+     - Report 1.35 as the measured figure and keep the point in the known
+       issues whatever the acceptance seeds give.
+     - detection order study, ten-times sample
+   * - Q8
+     - The first pivot is defined on raw norms in the schedule and on rounded
+       Gram values in the rule, and the two disagree on near ties.
+     - Low
+     - One rule, on the rounded Gram values with ties to the lower index.
+     - to be written: directed tile against the bit-exact model
+   * - Q9
+     - Two equal full-scale columns give a Gram sum of 2^33, one past a 34-bit
+       signed word. The scaled y leaves only 3 fractional bits in a 16-bit
+       word, and the block exponent must be signed. The area estimate leaves
+       out the wide adders, shifters and sum trees (about 470,000 cells per
+       lane rather than 370,000).
+     - Low
+     - 35-bit signed sums, the matched filter formed before the scale, a
+       signed 5-bit exponent, area from synthesis.
+     - to be run: full-scale and minimum-amplitude tiles, synthesis
+
+Checked and found sound: the fraction-free algebra and the R and z formulas,
+the latency of 196 cycles for every case, back-to-back tiles through the
+update array and the side pipeline, inactive layers, the all-zero channel and
+minimum amplitude against numpy, and the soft unit's bit mapping per real
+column.

@@ -1418,3 +1418,23 @@ Verification of the change
 - The known issues of ``test_accept_soft.py`` stay until the RTL passes. The
   larger sample says that 64-QAM at 22 dB keeps a real margin problem (about
   1.3), which the test's 90 reference errors cannot show.
+
+Review outcome
+~~~~~~~~~~~~~~
+
+The plan was reviewed against the requirements alone (design review document,
+section Ordering plan). It takes the following changes before it is built:
+Gram words of about 28 bits with 26 fractional bits, a dead-pivot threshold
+relative to the column's own norm and a stated column dynamic range of 60 dB,
+the residual of the norm of y carried to the output so that the invariant on
+the norm of z holds for every layer count, 35-bit signed Gram sums, the
+matched filter formed before the scale, a signed 5-bit block exponent, one
+pivot rule on the rounded Gram values, and a pivot formed from all 21 pairwise
+compares in one cycle. The numpy comparison is limited to live columns.
+
+The plan replaces the CORDIC Givens and Householder QR that the requirements
+name, and even the chosen option gives 1.35 at 64-QAM 22 dB on the ten-times
+sample. It is therefore held until that change is agreed. The CORDIC QR with
+the static norm order stays in the design, and the ratio miss stays in the
+known issues.
+
