@@ -61,7 +61,8 @@ Interface
    * - ``kb_cand_path``
      - 80
      - out
-     - slot ``s``, real column ``j`` at bit ``(s*8+j)*5``, signed odd symbol, 0 for idle levels
+     - slot ``s``, real column ``j`` at bit ``(s*8+j)*5``, signed odd symbol, 0 for idle levels,
+       or last-level alternatives (see Last-level expansion)
    * - ``kb_cand_ped``
      - 48
      - out
@@ -131,6 +132,8 @@ Search structure
      - streaming insertion sorter of 10 entries, two insertions or one pop with replacement per cycle
    * - ``slv_kbest_compl``
      - first-child extension of a discarded path at one level
+   * - ``slv_kbest_residual``
+     - threshold comparisons and residuals of all 16 points, shared by PE-II and the completion stages
    * - ``slv_kbest_const``
      - tile constants of one level, two sets selected by tile parity
 
@@ -206,10 +209,34 @@ Last-level expansion
 ~~~~~~~~~~~~~~~~~~~~
 
 At the first pop of level 1 the best parent's child list is captured. For
-bits b0, b2 and b4 of real column 0 (as many as the modulation has), the first
-child in that list whose bit differs from the best path's bit is a
-counter-hypothesis candidate. A bit with no such child among the 11 gives an
-invalid slot.
+every bit of real column 0 (b0, b2, b4 and b6, as many as the modulation has),
+the first child in that list whose bit differs from the best path's bit is
+the bit's counter-hypothesis. A bit with no such child among the 11 has none.
+
+These children differ from the best path only in column 0, and each one's
+distance is at least the best path's, because the best path is the first
+child of the same parent. The window therefore carries each as an
+alternative, which is its column-0 symbol and its full-length distance.
+Two alternatives fit in one slot, so the four counter-hypotheses of 256-QAM
+share the three slots left by the survivors and the completed discarded
+paths. An alternative slot is laid out as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+   * - first alternative's symbol
+     - ``kb_cand_path`` of the slot, ``[4:0]``
+   * - second alternative's symbol
+     - ``kb_cand_path`` of the slot, ``[9:5]``
+   * - second alternative's distance
+     - ``kb_cand_path`` of the slot, ``[33:10]``
+   * - first alternative's distance
+     - ``kb_cand_ped`` of the slot
+
+A missing alternative has symbol 0 and distance 0. The slot is valid when
+it holds at least one alternative, and unused bits are 0.
 
 Candidate window
 ----------------
@@ -226,9 +253,15 @@ Candidate window
    * - 1 to 6
      - survivors 1 to 6 of level 1
      - completed discarded paths of levels 3 to 8
-   * - 7, 8, 9
-     - survivors 7 to 9 of level 1
-     - best parent's child flipping b0, b2, b4 of column 0
+   * - 7
+     - survivor 7 of level 1
+     - alternative flipping b0 of column 0
+   * - 8
+     - survivor 8 of level 1
+     - alternative flipping b2 of column 0
+   * - 9
+     - survivor 9 of level 1
+     - alternatives flipping b4 (first) and b6 (second) of column 0
 
 Survivors leave in nondecreasing distance order. Slot 0 of cycle 0 is the
 K-best hard decision. A completed discarded path can have a smaller
@@ -299,7 +332,7 @@ The tests run with
    * - Test
      - Checks
    * - ``random_full_rate``
-     - all 20 slots bit-exact against ``model.kbest_model`` for 128 vectors, every layer count and modulation, quantized R and z from Rayleigh channels through ``numpy.linalg.qr``, a vector every 10 cycles, tiles back to back, ``kb_cand_start`` 94 cycles after every vector
+     - all 20 slots bit-exact against ``model.kbest_model`` for 128 vectors, every layer count and modulation, quantized R and z from Rayleigh channels through ``numpy.linalg.qr``, a vector every 10 cycles, tiles back to back, ``kb_cand_start`` 94 cycles after every vector. Every test compares each slot's valid bit, path and distance words whole, so invalid slots and the unused bits of alternative slots must be zero.
    * - ``review_case_completion``
      - R = I, 16-QAM, z 1.0 at levels 8 to 4 and 4.2 at levels 3 to 1: best path 4.34, completed discarded path of level 4 8.34, bit-exact
    * - ``zero_diagonal``
@@ -309,7 +342,9 @@ The tests run with
    * - ``test_ped_sort.py``
      - ``slv_ped_sort`` alone, 300 random fills of one or two entries per cycle and pops with and without replacement against a stable Python sort
    * - ``test_kbest_model.py``
-     - the model alone: every slot's distance equals a direct level-by-level evaluation, the child order is sorted by distance, the floating-point K-best equals exhaustive search, the bit-exact best path agrees with the floating-point K-best (at least 95% at 25 dB)
+     - the model alone: every slot's distance, alternatives included, equals a direct level-by-level evaluation, alternatives never beat the best path, each alternative is the best parent's first child flipping its bit and 256-QAM always has one for b6, the child order is sorted by distance, the floating-point K-best equals exhaustive search, the bit-exact best path agrees with the floating-point K-best (at least 95% at 25 dB)
+   * - ``lane_qam256_b6_alternative`` (``dv/tests/unit/lane/test_lane.py``)
+     - 12 256-QAM tiles with two to four layers, chosen with the models so that each holds vectors whose b6 takes its smallest counter-hypothesis distance from the second alternative alone. All LLRs of the lane are bit-exact against ``model.lane_model``, and in those vectors b6 is not at the clip value and its magnitude is not above the one the models give without the second alternative.
 
 The bound checkers (``rtl/checkers/slv_kbest_chk.sv``,
 ``rtl/checkers/slv_ped_sort_chk.sv``) assert that the sorter never holds more
@@ -340,9 +375,17 @@ Synthesis
    * - latest path by the layout estimate
      - tile parity of the schedule through the table select to the F1 stage of the level-4 completion
 
+The figures were measured before the residual stage became a shared module
+and the fourth last-level alternative was added, and have not been measured
+since.
+
 Known limitations
 -----------------
 
+- Only the bits of real column 0 have counter-hypotheses of their own. The
+  bits of column 1 (b1, b3, b5 and b7 of sorted position 0) and of the higher
+  columns take the clip value when no survivor or completed discarded path
+  flips them, which is common for the quadrature bits of 256-QAM.
 - Slot 0 holds the K-best hard decision, which is not always the smallest
   distance in the window (see Candidate window).
 - The layout has not been run. Synthesis meets the clock only by its

@@ -44,7 +44,8 @@ Interface
    * - ``kb_cand_path``
      - 80
      - in
-     - slot ``s``, real column ``j`` at bit ``(s*8+j)*5``, signed odd PAM value
+     - slot ``s``, real column ``j`` at bit ``(s*8+j)*5``, signed odd PAM value,
+       or last-level alternatives on slot 1 in window cycles 7 to 9
    * - ``kb_cand_ped``
      - 48
      - in
@@ -87,7 +88,10 @@ Interface
 
 Candidate slot ``k`` of the list (0 to 19) arrives in window cycle ``k/2`` on
 slot ``k mod 2``. Slot 0 of window cycle 0 holds the best path and must be
-valid. Windows must start at least 10 cycles apart. ``soft_llr`` holds its
+valid. In window cycles 7 to 9, slot 1 holds up to two last-level
+alternatives instead of a path, laid out as in the K-best search chapter
+(section Last-level expansion). An alternative with symbol 0 is absent.
+Windows must start at least 10 cycles apart. ``soft_llr`` holds its
 value between valid cycles and is zero after reset. A reset drops every
 vector whose LLRs have not yet been delivered, and a window can start in the
 first cycle after ``rst_n`` rises.
@@ -109,7 +113,11 @@ Arithmetic
 
 For every sorted position ``p`` below ``layers`` and every bit ``b`` below
 ``2m``, ``d0`` and ``d1`` are the smallest distances among the valid
-candidates with the bit at 0 and at 1. The LLR is
+candidates with the bit at 0 and at 1. An alternative stands for the best
+path with real column 0 replaced by its symbol, and it takes part only in the
+minima of that column's bits (b0, b2, b4 and b6 of sorted position 0). Its
+other bits are the best path's, and the search never gives it a distance
+below the best path's, so it could not change their minima. The LLR is
 ``(d1 - d0) x c^2 x nrec x scale``, formed in integers as follows. Every step
 below is followed exactly by ``dv/model/soft_model.py``.
 
@@ -177,8 +185,10 @@ Cycles are counted from the ``kb_cand_start`` cycle.
      - Work
    * - 0 to 9
      - both slots compared with each other and with the 64 stored minima, and
-       the minima updated, two candidates per cycle. The vector fields and the
-       best path's bits are captured in cycle 0.
+       the minima updated, two candidates per cycle. In cycles 7 to 9 the
+       eight minima of column 0 compare three candidates (the survivor and
+       two alternatives), and the others the survivor alone. The vector
+       fields and the best path's bits are captured in cycle 0.
    * - 1 to 4
      - gain: ``C x M`` (16x16), ``x S`` (32x8), leading one, normalization and ``t``
    * - 10
@@ -210,13 +220,13 @@ products), one 40-bit add, or one 40-bit shift with a short add behind it.
    * - Figure
      - Value
    * - Cells
-     - 58,065
+     - 56,265
    * - Registers
      - 6,954
    * - Cell area
-     - 7,293 um2
+     - 7,246 um2
    * - Setup slack at 2,713 ps, layout estimate
-     - +14 ps
+     - +5 ps
    * - Latest path
      - ``soft_gain_s1`` to ``soft_pp_lo_s2`` (partial products)
 
@@ -224,7 +234,9 @@ Synthesis trades spare time for area, and its estimate for a build aimed at
 speed leaves about 1 ns to spare, so the small slack is not a limit of the
 pipeline. The figures come from the command of the synthesis target
 (``make synth``) with ``SYNTH_TOP=slv_soft``, run on the three ``slv_soft*.v``
-files only. Placement and routing have not been run.
+files only, with the three-way minimum of the column-0 bits in place. Before
+buffering, the latest path is the candidate distance input to the stored
+minima (-424 ps). Placement and routing have not been run.
 
 Checker
 -------
@@ -270,8 +282,9 @@ appears exactly ``SLV_SOFT_LAT`` cycles after its window started.
      - Result
    * - ``soft_random_all_modes``
      - 282 vectors: every layer count, modulation and order of the active
-       layers, random distances, paths and invalid slots, windows back to back
-       and then with gaps, bit-exact against the model. At least a third of
+       layers, random distances, paths, alternatives (with distances below
+       the best path's included) and invalid slots, windows back to back and
+       then with gaps, bit-exact against the model. At least a third of
        the active LLRs must lie strictly inside the clip range.
      - pass
    * - ``soft_relaxed_clip``
@@ -288,9 +301,9 @@ appears exactly ``SLV_SOFT_LAT`` cycles after its window started.
      - pass
    * - ``soft_float_max_log``
      - one layer, QPSK and 16-QAM, full candidate list from random 2x2 R and
-       z, against floating-point max-log with the NR mapper's bits. The
-       tolerance is two distance steps times the gain, plus 2^-14 relative,
-       plus half an LLR step. The largest error seen was 0.90 of it.
+       z in the path slots, against floating-point max-log with the NR
+       mapper's bits. The tolerance is two distance steps times the gain,
+       plus 2^-14 relative, plus half an LLR step. The largest error seen was 0.90 of it.
      - pass
    * - ``soft_reset_mid_traffic``
      - reset for two cycles inside a window, with one more vector in the tail.

@@ -10,9 +10,16 @@ K = 10
 LEVELS = 8
 CHILDREN = 11
 PED_MAX = (1 << 24) - 1
-FLIP_BITS = 3
+PAM_W = 5
+PED_W = 24
+FLIP_BITS = 4
 WINDOW_CYCLES = 10
 DISCARD_CYCLES = 7
+
+# window slot and position within it of the alternative flipping b0, b2, b4, b6
+FLIP_PLACES = ((15, 0), (17, 0), (19, 0), (19, 1))
+ALT_SYM2_LSB = PAM_W
+ALT_PED2_LSB = 2 * PAM_W
 
 
 def pam_points(mod):
@@ -170,21 +177,74 @@ def kbest_vector(r, z, layers, mod):
             full = complete(discarded, level, layers, mod, r)
             slots[2 * c + 1] = (list(full.syms), full.ped)
 
-    # lane 1, cycles 7..9, best parent's children that flip b0, b2, b4 of column 0
+    # lane 1, cycles 7..9, best parent's children that flip b0, b2, b4, b6 of column 0
     best_tag = survivors[0][1]
     lst = children[best_tag]
-    parent = parents[best_tag]
+    alternatives = {}
     for t in range(FLIP_BITS):
         if t > mod:
             continue
         ref = pam_bit(lst[0][0], mod, t)
         for sym, key in lst[1:]:
             if pam_bit(sym, mod, t) != ref:
-                syms = list(parent.syms)
-                syms[0] = sym
-                slots[2 * (DISCARD_CYCLES + t) + 1] = (syms, key)
+                alternatives[FLIP_PLACES[t]] = (sym, key)
                 break
+    for index in alternative_slots():
+        pair = (alternatives.get((index, 0)), alternatives.get((index, 1)))
+        slots[index] = None if pair == (None, None) else pair
     return slots
+
+
+def alternative_slots():
+    """Window slots (2*cycle + lane) that carry last-level alternatives instead of a path."""
+    return sorted({index for index, _ in FLIP_PLACES})
+
+
+def alternative_path(best_path, sym):
+    """Full path that an alternative stands for: the best path with real column 0 replaced."""
+    return [sym] + list(best_path[1:])
+
+
+def slot_word(index, slot):
+    """Wire form (valid, path bits, distance) of window slot `index`."""
+    if slot is None:
+        return 0, 0, 0
+    mask = (1 << PAM_W) - 1
+    if index in alternative_slots():
+        first, second = slot
+        bits = 0
+        ped = 0
+        if first is not None:
+            bits |= first[0] & mask
+            ped = first[1]
+        if second is not None:
+            bits |= (second[0] & mask) << ALT_SYM2_LSB
+            bits |= second[1] << ALT_PED2_LSB
+        return 1, bits, ped
+    path, ped = slot
+    bits = 0
+    for j, a in enumerate(path):
+        bits |= (a & mask) << (j * PAM_W)
+    return 1, bits, ped
+
+
+def slot_from_word(index, valid, bits, ped):
+    """Window slot `index` from its wire form, the inverse of slot_word for well-formed slots."""
+    if not valid:
+        return None
+
+    def symbol(value):
+        value &= (1 << PAM_W) - 1
+        return value - (1 << PAM_W) if value >> (PAM_W - 1) else value
+
+    if index in alternative_slots():
+        first_sym = symbol(bits)
+        second_sym = symbol(bits >> ALT_SYM2_LSB)
+        second_ped = (bits >> ALT_PED2_LSB) & ((1 << PED_W) - 1)
+        first = (first_sym, ped) if first_sym else None
+        second = (second_sym, second_ped) if second_sym else None
+        return (first, second)
+    return ([symbol(bits >> (j * PAM_W)) for j in range(LEVELS)], ped)
 
 
 def kbest_float(r, z, layers, mod, k):

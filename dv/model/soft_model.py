@@ -1,5 +1,7 @@
 """Bit-exact model of the soft-output unit (slv_soft)."""
 
+from model import kbest_model
+
 LAYERS = 4
 BITS_MAX = 8
 LLR_N = LAYERS * BITS_MAX
@@ -112,26 +114,41 @@ def encode_perm(perm):
 
 
 def min_distances(cands, mod):
-    """Smallest PED with each bit at 0 and at 1, None where no candidate has that value."""
+    """Smallest PED with each bit at 0 and at 1, None where no candidate has that value.
+
+    An alternative counts only for the in-phase bits of sorted position 0 (index 2k).
+    """
     d0 = [None] * LLR_N
     d1 = [None] * LLR_N
-    for cand in cands:
+
+    def take(i, bit, ped):
+        table = d1 if bit else d0
+        if table[i] is None or ped < table[i]:
+            table[i] = ped
+
+    alternative_slots = kbest_model.alternative_slots()
+    for index, cand in enumerate(cands):
         if cand is None:
             continue
+        if index in alternative_slots:
+            for alternative in cand:
+                if alternative is None:
+                    continue
+                sym, ped = alternative
+                for k, bit in enumerate(pam_bits(sym, mod)[:bits_per_component(mod)]):
+                    take(2 * k, bit, ped)
+            continue
         path, ped = cand
-        bits = path_bits(path, mod)
-        for i in range(LLR_N):
-            table = d1 if bits[i] else d0
-            if table[i] is None or ped < table[i]:
-                table[i] = ped
+        for i, bit in enumerate(path_bits(path, mod)):
+            take(i, bit, ped)
     return d0, d1
 
 
 def soft_vector(cands, layers, mod, scale, nrec, erase, perm):
     """32 internal LLRs (index l*8+b, original layer l) of one candidate window.
 
-    cands holds the 20 window slots in order, each (path, ped) or None. Slot 0
-    is the best path.
+    cands holds the 20 window slots in order, each (path, ped) or None, and in
+    the alternative slots a pair of (symbol, ped) or None. Slot 0 is the best path.
     """
     out = [0] * LLR_N
     if erase:

@@ -31,9 +31,13 @@ localparam SLV_KB_PAIR_A0 = 6;
 localparam SLV_KB_LEVEL_PERIOD = 13;
 localparam SLV_KB_L6_A0 = 14;
 localparam SLV_KB_SLICE = 27;
-localparam SLV_KB_FLIP_BITS = 3;
+localparam SLV_KB_FLIP_BITS = 4;
 localparam SLV_KB_DISC_CYCLES = 7;
 localparam SLV_KB_COMPL_DLY = 10;
+
+// alternative slot: first symbol at 0, second symbol and distance above it, first distance in the ped field
+localparam SLV_KB_ALT_SYM2_LSB = SLV_PAM_W;
+localparam SLV_KB_ALT_PED2_LSB = 2 * SLV_PAM_W;
 
 /* verilator lint_on UNUSEDPARAM */
 

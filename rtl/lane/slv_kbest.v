@@ -112,7 +112,6 @@ module slv_kbest (
   wire [SLV_KB_SYMS_W-1:0] kb_head_syms[1:7];
   wire [SLV_KB_KEYS_W-1:0] kb_head_keys[1:7];
   wire [SLV_KB_LEFT_W-1:0] kb_head_left[1:7];
-  wire [SLV_PATH_W-1:0] kb_head_path[1:7];
 
   slv_kbest_root u_root (
       .clk          (clk),
@@ -194,7 +193,6 @@ module slv_kbest (
           .lv_head_syms (kb_head_syms[l]),
           .lv_head_keys (kb_head_keys[l]),
           .lv_head_left (kb_head_left[l]),
-          .lv_head_path (kb_head_path[l]),
           .lv_cst_r     (kb_cst_r[l]),
           .lv_cst_dt    (kb_cst_dt[l]),
           .lv_cst_layers(kb_cst_layers[l]),
@@ -332,15 +330,14 @@ module slv_kbest (
     end
   endgenerate
 
-  // last-level children of the best parent that flip b0, b2 and b4
+  // last-level children of the best parent that flip b0, b2, b4 and b6
   reg [SLV_KB_SYMS_W-1:0] kb_flip_syms_q;
   reg [SLV_KB_KEYS_W-1:0] kb_flip_keys_q;
   reg [SLV_KB_LEFT_W-1:0] kb_flip_left_q;
-  reg [SLV_PATH_W-1:0] kb_flip_path_q;
   reg [SLV_MOD_W-1:0] kb_flip_mod_q;
   reg [SLV_KB_FLIP_BITS-1:0] kb_flip_valid_q;
   reg [SLV_PED_W-1:0] kb_flip_ped_q[0:SLV_KB_FLIP_BITS-1];
-  reg [SLV_PATH_W-1:0] kb_flip_cand_q[0:SLV_KB_FLIP_BITS-1];
+  reg [SLV_PAM_W-1:0] kb_flip_sym_q[0:SLV_KB_FLIP_BITS-1];
   wire kb_flip_take;
   wire kb_flip_tpar;
 
@@ -352,7 +349,6 @@ module slv_kbest (
       kb_flip_syms_q <= kb_head_syms[1];
       kb_flip_keys_q <= kb_head_keys[1];
       kb_flip_left_q <= kb_head_left[1];
-      kb_flip_path_q <= kb_head_path[1];
       kb_flip_mod_q  <= (kb_flip_tpar ? kb_cst_mod[1][SLV_MOD_W+:SLV_MOD_W] : kb_cst_mod[1][0+:SLV_MOD_W]);
     end
   end
@@ -392,8 +388,8 @@ module slv_kbest (
 
   always @(posedge clk) begin
     for (f = 0; f < SLV_KB_FLIP_BITS; f = f + 1) begin
-      kb_flip_ped_q[f]  <= kb_flip_ped[f];
-      kb_flip_cand_q[f] <= kb_path_set(kb_flip_path_q, kb_flip_sym[f], 0);
+      kb_flip_ped_q[f] <= kb_flip_ped[f];
+      kb_flip_sym_q[f] <= kb_flip_sym[f];
     end
   end
 
@@ -419,7 +415,13 @@ module slv_kbest (
   reg [SLV_PATH_W-1:0] kb_lane1_path;
   reg [SLV_PED_W-1:0] kb_lane1_ped;
 
+  // alternatives, the last window cycle carries b6 as the second of a pair
+  localparam ALT_SECOND = SLV_KB_FLIP_BITS - 1;
+  localparam ALT_PAD_W = SLV_PATH_W - SLV_KB_ALT_PED2_LSB - SLV_PED_W;
+
   reg [1:0] kb_flip_pick;
+  reg kb_alt_pair;
+  reg [SLV_PATH_W-1:0] kb_alt_path;
 
   always @(*) begin
     case (kb_win_cycle)
@@ -427,13 +429,20 @@ module slv_kbest (
       4'd8: kb_flip_pick = 2'd1;
       default: kb_flip_pick = 2'd2;
     endcase
+    kb_alt_pair = kb_flip_pick == 2'd2;
+    kb_alt_path = {
+      {ALT_PAD_W{1'b0}},
+      kb_flip_ped_q[ALT_SECOND] & {SLV_PED_W{kb_alt_pair}},
+      kb_flip_sym_q[ALT_SECOND] & {SLV_PAM_W{kb_alt_pair}},
+      kb_flip_sym_q[kb_flip_pick]
+    };
     if (kb_win_cycle < SLV_KB_DISC_CYCLES) begin
       kb_lane1_valid = kb_co_valid[1];
       kb_lane1_path  = kb_co_path[1];
       kb_lane1_ped   = kb_co_ped[1];
     end else begin
-      kb_lane1_valid = kb_flip_valid_q[kb_flip_pick];
-      kb_lane1_path  = kb_flip_cand_q[kb_flip_pick];
+      kb_lane1_valid = kb_flip_valid_q[kb_flip_pick] | (kb_alt_pair & kb_flip_valid_q[ALT_SECOND]);
+      kb_lane1_path  = kb_alt_path;
       kb_lane1_ped   = kb_flip_ped_q[kb_flip_pick];
     end
   end

@@ -46,53 +46,23 @@ module slv_kbest_compl (
   output wire [SLV_KB_C_FLAT_W-1:0] co_c;
 
   // s1: thresholds and residuals of every point
-  wire [SLV_KB_TAB_FLAT_W-1:0] cp_dt;
   wire [SLV_KB_POINTS-2:0] cp_ge;
   wire [SLV_KB_POINTS*SLV_KB_SQ_IN_W-1:0] cp_r16;
   wire [SLV_KB_POINTS-1:0] cp_ovf;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the first child needs no direction
+  wire [SLV_KB_POINTS-1:0] cp_neg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign cp_dt = (cp_tpar ? cp_cst_dt[SLV_KB_TAB_FLAT_W+:SLV_KB_TAB_FLAT_W] : cp_cst_dt[0+:SLV_KB_TAB_FLAT_W]);
-
-  wire signed [SLV_KB_RES_W-1:0] cp_bx;
-
-  assign cp_bx = {{(SLV_KB_RES_W - SLV_KB_C_W) {cp_b[SLV_KB_C_W-1]}}, cp_b};
-
-  genvar p;
-  generate
-    for (p = 1; p < SLV_KB_POINTS; p = p + 1) begin : g_thr
-      localparam integer THR = 2 * p - 16;
-      localparam integer THR_MAG = (THR < 0) ? -THR : THR;
-      wire signed [SLV_KB_RES_W-1:0] cp_thr;
-      wire signed [SLV_KB_RES_W-1:0] cp_diff;
-      assign cp_thr = {
-        {(SLV_KB_RES_W - SLV_KB_TAB_W) {cp_dt[THR_MAG*SLV_KB_TAB_W+SLV_KB_TAB_W-1]}},
-        cp_dt[THR_MAG*SLV_KB_TAB_W+:SLV_KB_TAB_W]
-      };
-      if (THR < 0) begin : g_neg
-        assign cp_diff = cp_bx + cp_thr;
-      end else begin : g_pos
-        assign cp_diff = cp_bx - cp_thr;
-      end
-      assign cp_ge[p-1] = ~cp_diff[SLV_KB_RES_W-1];
-    end
-    for (p = 0; p < SLV_KB_POINTS; p = p + 1) begin : g_res
-      localparam integer SYM = 2 * p - 15;
-      localparam integer SYM_MAG = (SYM < 0) ? -SYM : SYM;
-      wire signed [SLV_KB_RES_W-1:0] cp_prod;
-      wire [SLV_KB_RES_W-1:0] cp_res;
-      assign cp_prod = {
-        {(SLV_KB_RES_W - SLV_KB_TAB_W) {cp_dt[SYM_MAG*SLV_KB_TAB_W+SLV_KB_TAB_W-1]}},
-        cp_dt[SYM_MAG*SLV_KB_TAB_W+:SLV_KB_TAB_W]
-      };
-      if (SYM < 0) begin : g_neg
-        assign cp_res = cp_bx + cp_prod;
-      end else begin : g_pos
-        assign cp_res = cp_bx - cp_prod;
-      end
-      assign cp_r16[p*SLV_KB_SQ_IN_W+:SLV_KB_SQ_IN_W] = cp_res[SLV_KB_SQ_IN_W-1:0];
-      assign cp_ovf[p] = kb_res_ovf(cp_res[SLV_KB_RES_W-1:SLV_KB_SQ_IN_W-1]);
-    end
-  endgenerate
+  slv_kbest_residual u_residual (
+      .rs_tpar(cp_tpar),
+      .rs_b   (cp_b),
+      .rs_dt  (cp_cst_dt),
+      .rs_ge  (cp_ge),
+      .rs_r16 (cp_r16),
+      .rs_ovf (cp_ovf),
+      .rs_neg (cp_neg)
+  );
 
   reg cp_valid_s1;
   reg cp_tpar_s1;

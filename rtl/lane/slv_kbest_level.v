@@ -26,7 +26,6 @@ module slv_kbest_level (
     lv_head_syms,
     lv_head_keys,
     lv_head_left,
-    lv_head_path,
     lv_cst_r,
     lv_cst_dt,
     lv_cst_layers,
@@ -75,7 +74,6 @@ module slv_kbest_level (
   output wire [SLV_KB_SYMS_W-1:0] lv_head_syms;
   output wire [SLV_KB_KEYS_W-1:0] lv_head_keys;
   output wire [SLV_KB_LEFT_W-1:0] lv_head_left;
-  output wire [SLV_PATH_W-1:0] lv_head_path;
   output wire [2*SLV_R_FLAT_W-1:0] lv_cst_r;
   output wire [2*SLV_KB_TAB_FLAT_W-1:0] lv_cst_dt;
   output wire [2*SLV_LAYERS_W-1:0] lv_cst_layers;
@@ -423,7 +421,6 @@ module slv_kbest_level (
   assign lv_head_syms = (lv_pop_bank ? lv_bk_syms[SLV_KB_SYMS_W+:SLV_KB_SYMS_W] : lv_bk_syms[0+:SLV_KB_SYMS_W]);
   assign lv_head_keys = (lv_pop_bank ? lv_bk_keys[SLV_KB_KEYS_W+:SLV_KB_KEYS_W] : lv_bk_keys[0+:SLV_KB_KEYS_W]);
   assign lv_head_left = (lv_pop_bank ? lv_bk_left[SLV_KB_LEFT_W+:SLV_KB_LEFT_W] : lv_bk_left[0+:SLV_KB_LEFT_W]);
-  assign lv_head_path = lv_pop_path;
 
   // announced paths, captured at the pop
   reg lv_sel_valid_q;

@@ -62,55 +62,20 @@ module slv_kbest_pe2 (
   output wire [SLV_KB_C_W-1:0] po_nxtb;
 
   // f1: thresholds and residuals of every point
-  wire [SLV_KB_TAB_FLAT_W-1:0] pe_dt_f1;
   wire [SLV_KB_POINTS-2:0] pe_ge_f1;
   wire [SLV_KB_POINTS*SLV_KB_SQ_IN_W-1:0] pe_r16_f1;
   wire [SLV_KB_POINTS-1:0] pe_ovf_f1;
   wire [SLV_KB_POINTS-1:0] pe_neg_f1;
 
-  assign pe_dt_f1 = pe_tpar ? pe_dt[SLV_KB_TAB_FLAT_W+:SLV_KB_TAB_FLAT_W] : pe_dt[0+:SLV_KB_TAB_FLAT_W];
-
-  wire signed [SLV_KB_RES_W-1:0] pe_bx;
-
-  assign pe_bx = {{(SLV_KB_RES_W - SLV_KB_C_W) {pe_b[SLV_KB_C_W-1]}}, pe_b};
-
-  genvar p;
-  generate
-    for (p = 1; p < SLV_KB_POINTS; p = p + 1) begin : g_thr
-      localparam integer THR = 2 * p - 16;
-      localparam integer THR_MAG = (THR < 0) ? -THR : THR;
-      wire signed [SLV_KB_RES_W-1:0] pe_thr;
-      wire signed [SLV_KB_RES_W-1:0] pe_diff;
-      assign pe_thr = {
-        {(SLV_KB_RES_W - SLV_KB_TAB_W) {pe_dt_f1[THR_MAG*SLV_KB_TAB_W+SLV_KB_TAB_W-1]}},
-        pe_dt_f1[THR_MAG*SLV_KB_TAB_W+:SLV_KB_TAB_W]
-      };
-      if (THR < 0) begin : g_neg
-        assign pe_diff = pe_bx + pe_thr;
-      end else begin : g_pos
-        assign pe_diff = pe_bx - pe_thr;
-      end
-      assign pe_ge_f1[p-1] = ~pe_diff[SLV_KB_RES_W-1];
-    end
-    for (p = 0; p < SLV_KB_POINTS; p = p + 1) begin : g_res
-      localparam integer SYM = 2 * p - 15;
-      localparam integer SYM_MAG = (SYM < 0) ? -SYM : SYM;
-      wire signed [SLV_KB_RES_W-1:0] pe_prod;
-      wire [SLV_KB_RES_W-1:0] pe_res;
-      assign pe_prod = {
-        {(SLV_KB_RES_W - SLV_KB_TAB_W) {pe_dt_f1[SYM_MAG*SLV_KB_TAB_W+SLV_KB_TAB_W-1]}},
-        pe_dt_f1[SYM_MAG*SLV_KB_TAB_W+:SLV_KB_TAB_W]
-      };
-      if (SYM < 0) begin : g_neg
-        assign pe_res = pe_bx + pe_prod;
-      end else begin : g_pos
-        assign pe_res = pe_bx - pe_prod;
-      end
-      assign pe_r16_f1[p*SLV_KB_SQ_IN_W+:SLV_KB_SQ_IN_W] = pe_res[SLV_KB_SQ_IN_W-1:0];
-      assign pe_ovf_f1[p] = kb_res_ovf(pe_res[SLV_KB_RES_W-1:SLV_KB_SQ_IN_W-1]);
-      assign pe_neg_f1[p] = pe_res[SLV_KB_RES_W-1];
-    end
-  endgenerate
+  slv_kbest_residual u_residual (
+      .rs_tpar(pe_tpar),
+      .rs_b   (pe_b),
+      .rs_dt  (pe_dt),
+      .rs_ge  (pe_ge_f1),
+      .rs_r16 (pe_r16_f1),
+      .rs_ovf (pe_ovf_f1),
+      .rs_neg (pe_neg_f1)
+  );
 
   reg pe_valid_s1;
   reg pe_start_s1;
@@ -163,6 +128,7 @@ module slv_kbest_pe2 (
   assign pe_left_f2 = pe_idle_f2 ? {SLV_KB_LEFT_W{1'b0}} : kb_children_left(pe_mod_f2);
 
   genvar m;
+  genvar p;
   generate
     for (m = 0; m < SLV_KB_CHILDREN; m = m + 1) begin : g_child
       wire [SLV_KB_PIDX_W-1:0] pe_pm;

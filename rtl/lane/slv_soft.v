@@ -16,6 +16,7 @@ module slv_soft (
 );
 
   `include "slv_params.vh"
+  `include "slv_kbest.vh"
   `include "slv_soft.vh"
 
   input wire clk;
@@ -149,6 +150,27 @@ module slv_soft (
     end
   end
 
+  // last-level alternatives on slot b, a second one beside the first
+  wire                 soft_alt_cycle;
+  wire                 soft_path_b_on;
+  wire                 soft_column0_b_on;
+  wire                 soft_second_on;
+  wire [SLV_PAM_W-1:0] soft_second_sym;
+  wire [          3:0] soft_second_bits;
+  wire [SLV_PED_W-1:0] soft_ped_c;
+  wire                 soft_c_below_a;
+  wire                 soft_c_below_b;
+
+  assign soft_alt_cycle = ~kb_cand_start & (soft_win_q >= SLV_KB_DISC_CYCLES);
+  assign soft_path_b_on = kb_cand_valid[1] & ~soft_alt_cycle;
+  assign soft_column0_b_on = kb_cand_valid[1] & (~soft_alt_cycle | (kb_cand_path[SLV_PATH_W+:SLV_PAM_W] != 0));
+  assign soft_second_sym = kb_cand_path[SLV_PATH_W+SLV_KB_ALT_SYM2_LSB+:SLV_PAM_W];
+  assign soft_second_on = kb_cand_valid[1] & soft_alt_cycle & (soft_second_sym != 0);
+  assign soft_second_bits = soft_pam_bits(soft_second_sym, soft_mod_cur);
+  assign soft_ped_c = kb_cand_path[SLV_PATH_W+SLV_KB_ALT_PED2_LSB+:SLV_PED_W];
+  assign soft_c_below_a = soft_ped_c < soft_ped_a;
+  assign soft_c_below_b = soft_ped_c < soft_ped_b;
+
   // minimum distance per bit value
   reg [SLV_LLR_VEC_N*SLV_PED_W-1:0] soft_acc0_q;
   reg [SLV_LLR_VEC_N*SLV_PED_W-1:0] soft_acc1_q;
@@ -162,23 +184,35 @@ module slv_soft (
       for (v = 0; v < 2; v = v + 1) begin : g_value
         wire                 hit_a;
         wire                 hit_b;
+        wire                 hit_c;
         wire                 pick_b;
+        wire                 pick_c;
         wire                 hit;
         wire [SLV_PED_W-1:0] ped_new;
         wire [SLV_PED_W-1:0] ped_old;
         wire                 found_old;
         wire                 a_below_old;
         wire                 b_below_old;
+        wire                 c_below_old;
         wire                 new_below_old;
         wire                 take;
 
         localparam [0:0] BIT_VALUE = v;
 
         assign hit_a = kb_cand_valid[0] & (soft_bits_a[i] == BIT_VALUE);
-        assign hit_b = kb_cand_valid[1] & (soft_bits_b[i] == BIT_VALUE);
-        assign pick_b = hit_b & (~hit_a | soft_b_below_a);
-        assign hit = hit_a | hit_b;
-        assign ped_new = pick_b ? soft_ped_b : soft_ped_a;
+
+        if (i < SLV_BITS_MAX && i % 2 == 0) begin : g_column0
+          assign hit_b = soft_column0_b_on & (soft_bits_b[i] == BIT_VALUE);
+          assign hit_c = soft_second_on & (soft_second_bits[i/2] == BIT_VALUE);
+        end else begin : g_other
+          assign hit_b = soft_path_b_on & (soft_bits_b[i] == BIT_VALUE);
+          assign hit_c = 1'b0;
+        end
+
+        assign pick_c = hit_c & (~hit_a | soft_c_below_a) & (~hit_b | soft_c_below_b);
+        assign pick_b = ~pick_c & hit_b & (~hit_a | soft_b_below_a);
+        assign hit = hit_a | hit_b | hit_c;
+        assign ped_new = pick_c ? soft_ped_c : (pick_b ? soft_ped_b : soft_ped_a);
 
         if (v == 0) begin : g_zero
           assign ped_old   = soft_acc0_q[i*SLV_PED_W+:SLV_PED_W];
@@ -188,10 +222,11 @@ module slv_soft (
           assign found_old = soft_found1_q[i] & ~kb_cand_start;
         end
 
-        // both compares run beside the a/b compare to keep one compare deep
+        // compares with the stored minimum run beside the candidate compares to keep one compare deep
         assign a_below_old = soft_ped_a < ped_old;
         assign b_below_old = soft_ped_b < ped_old;
-        assign new_below_old = pick_b ? b_below_old : a_below_old;
+        assign c_below_old = soft_ped_c < ped_old;
+        assign new_below_old = pick_c ? c_below_old : (pick_b ? b_below_old : a_below_old);
         assign take = soft_win_active & hit & (~found_old | new_below_old);
 
         if (v == 0) begin : g_store0

@@ -34,11 +34,6 @@ RTL_LANE = slv_runner.RTL / "lane"
 RTL_CHK = slv_runner.RTL / "checkers"
 
 
-def signed(value, width):
-    value &= (1 << width) - 1
-    return value - (1 << width) if value >> (width - 1) else value
-
-
 def clip(value, width):
     return max(-(1 << (width - 1)), min((1 << (width - 1)) - 1, int(value)))
 
@@ -134,12 +129,11 @@ async def drive(dut, schedule):
 
 
 def read_slot(dut, lane):
-    if not (int(dut.kb_cand_valid.value) >> lane) & 1:
-        return None
-    path_bits = int(dut.kb_cand_path.value) >> (lane * 8 * PAM_W)
-    path = [signed(path_bits >> (j * PAM_W), PAM_W) for j in range(8)]
+    """Raw (valid, path bits, distance) of one lane, compared whole so that unused bits must be zero."""
+    valid = (int(dut.kb_cand_valid.value) >> lane) & 1
+    path_bits = (int(dut.kb_cand_path.value) >> (lane * 8 * PAM_W)) & ((1 << (8 * PAM_W)) - 1)
     ped = (int(dut.kb_cand_ped.value) >> (lane * PED_W)) & ((1 << PED_W) - 1)
-    return (path, ped)
+    return (valid, path_bits, ped)
 
 
 async def collect(dut, count, timeout):
@@ -165,8 +159,14 @@ async def collect(dut, count, timeout):
     return inputs, starts, windows
 
 
-def describe(slot):
-    return "invalid" if slot is None else f"{slot[0]} ped {slot[1]}"
+def describe(index, word):
+    valid, path_bits, ped = word
+    slot = kbest_model.slot_from_word(index, valid, path_bits, ped)
+    if slot is None:
+        return f"invalid (path {path_bits:#x} ped {ped})"
+    if index in kbest_model.alternative_slots():
+        return f"alternatives {slot} (path {path_bits:#x})"
+    return f"{slot[0]} ped {slot[1]}"
 
 
 async def run_vectors(dut, tiles, gap=0):
@@ -179,14 +179,16 @@ async def run_vectors(dut, tiles, gap=0):
     errors = 0
     for v, (got, exp) in enumerate(zip(windows, expected)):
         for slot in range(WINDOW_SLOTS):
-            if got[slot] != exp[slot]:
+            want = kbest_model.slot_word(slot, exp[slot])
+            if got[slot] != want:
                 errors += 1
                 if errors < 12:
                     _, _, _, _, layers, mod = schedule[v]
                     dut._log.error(f"vector {v} layers {layers} mod {mod} slot {slot}: "
-                                   f"rtl {describe(got[slot])} model {describe(exp[slot])}")
+                                   f"rtl {describe(slot, got[slot])} model {describe(slot, want)}")
     assert errors == 0, f"{errors} slot mismatches"
-    return windows, expected
+    decoded = [[kbest_model.slot_from_word(slot, *word) for slot, word in enumerate(window)] for window in windows]
+    return decoded, expected
 
 
 @cocotb.test()
@@ -301,8 +303,8 @@ async def reset_mid_traffic(dut):
 
 def test_kbest():
     sources = [RTL_LANE / name for name in (
-        "slv_kbest.v", "slv_kbest_root.v", "slv_kbest_level.v", "slv_kbest_pe2.v", "slv_kbest_compl.v",
-        "slv_kbest_const.v", "slv_ped_sort.v")]
+        "slv_kbest.v", "slv_kbest_root.v", "slv_kbest_level.v", "slv_kbest_pe2.v", "slv_kbest_residual.v",
+        "slv_kbest_compl.v", "slv_kbest_const.v", "slv_ped_sort.v")]
     checkers = [RTL_CHK / "slv_kbest_chk.sv", RTL_CHK / "slv_ped_sort_chk.sv"]
     slv_runner.run("kbest", "slv_kbest", "test_kbest", Path(__file__).parent, sources, SEED_KBEST_SIM,
                    extra_sources=checkers,

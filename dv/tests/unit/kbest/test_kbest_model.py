@@ -8,6 +8,7 @@ from test_kbest import random_channel
 SEED_MODEL_PED = 5111
 SEED_MODEL_FLOAT = 5112
 SEED_MODEL_ORDER = 5113
+SEED_MODEL_ALTERNATIVES = 5114
 VECTORS = 200
 FLOAT_AGREEMENT = 0.95
 
@@ -32,14 +33,40 @@ def test_slot_distances_are_full_length():
         for index, slot in enumerate(slots):
             if slot is None:
                 continue
-            path, ped = slot
-            assert all(path[j] == 0 for j in range(2 * layers, 8))
-            assert ped == direct_ped(r, z, path, layers)
-            # survivors and last-level flips never beat the hard decision, completed discarded paths can
-            if index % 2 == 0 or index >= 2 * kbest_model.DISCARD_CYCLES:
-                assert ped >= slots[0][1]
-            checked += 1
+            if index in kbest_model.alternative_slots():
+                paths = [(kbest_model.alternative_path(slots[0][0], alt[0]), alt[1]) for alt in slot if alt]
+            else:
+                paths = [slot]
+            for path, ped in paths:
+                assert all(path[j] == 0 for j in range(2 * layers, 8))
+                assert ped == direct_ped(r, z, path, layers)
+                # survivors and last-level alternatives never beat the hard decision, completed discarded paths can
+                if index % 2 == 0 or index >= 2 * kbest_model.DISCARD_CYCLES:
+                    assert ped >= slots[0][1]
+                checked += 1
     assert checked > VECTORS * 10
+
+
+def test_alternatives_flip_each_bit_of_column_0():
+    """Each alternative is the best parent's first child that flips its bit, and 256-QAM has one for b6."""
+    rng = np.random.default_rng(SEED_MODEL_ALTERNATIVES)
+    for n in range(VECTORS):
+        layers, mod = 1 + n % 4, (n // 4) % 4
+        r, z = random_channel(rng, layers, mod, float(rng.uniform(0.0, 30.0)))
+        slots = kbest_model.kbest_vector(r, z, layers, mod)
+        best = slots[0][0]
+        survivors, _, children, _ = kbest_model.kbest_trace(r, z, layers, mod)[1]
+        child_list = children[survivors[0][1]]
+        assert child_list[0][0] == best[0]
+        for t, (index, position) in enumerate(kbest_model.FLIP_PLACES):
+            alt = None if slots[index] is None else slots[index][position]
+            flips = [c for c in child_list[1:] if kbest_model.pam_bit(c[0], mod, t) != kbest_model.pam_bit(best[0], mod, t)]
+            if t > mod or not flips:
+                assert alt is None
+            else:
+                assert alt == flips[0]
+        if mod == 3:
+            assert slots[19] is not None and slots[19][1] is not None
 
 
 def test_float_kbest_matches_exhaustive_search():

@@ -11,6 +11,10 @@ from model import spec_constants as spec
 SEED_LANE_UNIT = 5200
 SEED_LANE_RANDOM = 5201
 SEED_LANE_CORNER = 5202
+SEED_LANE_B6_ALTERNATIVE = 5203
+B6_TILES = 12
+B6_TRIES = 200
+B6_INDEX = 6
 
 RTL_DIR = slv_runner.RTL
 LANE_SOURCES_NEEDED = ("slv_qr.v", "slv_kbest.v", "slv_ped_sort.v", "slv_soft.v", "slv_lane.v")
@@ -18,6 +22,7 @@ LANE_CHECKERS = ("slv_qr_chk.sv", "slv_kbest_chk.sv", "slv_ped_sort_chk.sv", "sl
 MOD_ORDER = (4, 16, 64, 256)
 SAMPLE_SCALE = 1 << spec.SLV_SAMPLE_FRAC
 LLR_W = spec.SLV_LLR_INT_W
+LLR_MAX = (1 << (LLR_W - 1)) - 1
 
 
 def to_code(x):
@@ -162,6 +167,69 @@ async def lane_corner_channels(dut):
     starts = [5 + spec.SLV_LANE_PERIOD * n for n in range(len(tiles))]
     seen = await run_tiles(dut, tiles, starts, rng)
     check(dut, tiles, starts, seen)
+
+
+def b6_second_alternative_cases(h, y, layers, scale, nrec):
+    """Vectors whose b6 takes its smallest counter-hypothesis distance from the second alternative only.
+
+    Returns (vector, original layer, llr without the second alternative) for each such vector of a 256-QAM tile.
+    """
+    from model import kbest_model, qr_model, soft_model
+
+    mod = 3
+    r, z, perm = qr_model.qr_tile(h, y, layers, mod)
+    cases = []
+    index, position = kbest_model.FLIP_PLACES[B6_INDEX // 2]
+    for v in range(4):
+        slots = kbest_model.kbest_vector(r, z[v], layers, mod)
+        pair = slots[index]
+        if pair is None or pair[position] is None:
+            continue
+        rest = tuple(None if k == position else alt for k, alt in enumerate(pair))
+        reduced = list(slots)
+        reduced[index] = None if rest == (None, None) else rest
+        best_bit = soft_model.path_bits(slots[0][0], mod)[B6_INDEX]
+        with_second = soft_model.min_distances(slots, mod)[1 - best_bit][B6_INDEX]
+        without_second = soft_model.min_distances(reduced, mod)[1 - best_bit][B6_INDEX]
+        if without_second is not None and with_second < without_second:
+            llr = soft_model.soft_vector(reduced, layers, mod, scale, nrec, 0, perm)
+            cases.append((v, perm[0], llr[perm[0] * spec.SLV_BITS_MAX + B6_INDEX]))
+    return cases
+
+
+@cocotb.test()
+async def lane_qam256_b6_alternative(dut):
+    """256-QAM vectors whose b6 llr is set by the last-level alternative that flips b6."""
+    rng = np.random.default_rng(SEED_LANE_B6_ALTERNATIVE)
+    tiles = []
+    marked = []
+    # with one layer the nearest b6 flip is nearly always a survivor already
+    for _ in range(B6_TRIES):
+        if len(tiles) == B6_TILES:
+            break
+        layers = 2 + len(tiles) % 3
+        snr = float(rng.uniform(15, 30))
+        h, y = random_tile(rng, layers, 3, snr)
+        scale = int(rng.integers(8, 32))
+        nrec = nrec_for(rng, snr)
+        cases = b6_second_alternative_cases(h, y, layers, scale, nrec)
+        if cases:
+            marked += [(len(tiles), *case) for case in cases]
+            tiles.append({"h": h, "y": y, "layers": layers, "mod": 3, "scale": scale, "nrec": nrec, "erase": 0})
+    assert len(tiles) == B6_TILES, f"{len(tiles)} tiles with the case in {B6_TRIES} drawn"
+    starts = [5 + spec.SLV_LANE_PERIOD * n for n in range(len(tiles))]
+    seen = await run_tiles(dut, tiles, starts, rng)
+    check(dut, tiles, starts, seen)
+
+    inside = 0
+    for n, v, layer, llr_without in marked:
+        got = seen[4 * n + v][1][layer * spec.SLV_BITS_MAX + B6_INDEX]
+        assert abs(got) < LLR_MAX, f"tile {n} vector {v}: b6 at the clip value {got}"
+        assert abs(got) <= abs(llr_without), f"tile {n} vector {v}: b6 {got}, {llr_without} without the alternative"
+        inside += abs(got) < abs(llr_without)
+    dut._log.info("%d vectors with b6 set by the second alternative, %d of them with a smaller llr", len(marked),
+                  inside)
+    assert inside > len(marked) // 2
 
 
 def test_lane():

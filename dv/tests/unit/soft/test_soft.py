@@ -9,7 +9,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from py3gpp import nrSymbolModulate
 
 from common import slv_runner
-from model import soft_model
+from model import kbest_model, soft_model
 
 SEED_SOFT_UNIT = 5100
 SEED_SOFT_RANDOM = 5101
@@ -31,6 +31,8 @@ LLR_MAX = 4095
 MOD_NAMES = ("QPSK", "16QAM", "64QAM", "256QAM")
 MOD_ORDER = (4, 16, 64, 256)
 RTL_DIR = slv_runner.RTL
+ALT_SLOTS = kbest_model.alternative_slots()
+PATH_SLOTS = [k for k in range(SLOTS) if k not in ALT_SLOTS]
 
 
 def soft_latency():
@@ -63,22 +65,33 @@ def random_nrec(rng, exp_range=(-14, 6)):
 
 
 def random_window(rng, layers, mod, invalid_prob=0.2, spread_log2=None):
-    """20 slots with the best path in slot 0 and some invalid slots."""
+    """20 slots with the best path in slot 0, random alternatives in their slots and some invalid slots.
+
+    Alternatives take any distance, below the best path's included, to exercise the three-way minimum.
+    """
     best = int(rng.integers(0, 1 << 20))
     spread = 1 << (int(rng.integers(6, 20)) if spread_log2 is None else spread_log2)
-    cands = [(random_path(rng, layers, mod), best)]
-    for _ in range(SLOTS - 1):
-        if rng.random() < invalid_prob:
-            cands.append(None)
-            continue
+
+    def random_ped():
         roll = rng.random()
         if roll < 0.05:
-            ped = best
-        elif roll < 0.08:
-            ped = PED_MAX
+            return best
+        if roll < 0.08:
+            return PED_MAX
+        if roll < 0.10:
+            return int(rng.integers(0, best + 1))
+        return min(PED_MAX, best + int(rng.integers(0, spread)))
+
+    cands = [(random_path(rng, layers, mod), best)]
+    for k in range(1, SLOTS):
+        if k in ALT_SLOTS:
+            pair = tuple(None if rng.random() < invalid_prob else (int(rng.choice(pam_levels(mod))), random_ped())
+                         for _ in range(2))
+            cands.append(None if pair == (None, None) else pair)
+        elif rng.random() < invalid_prob:
+            cands.append(None)
         else:
-            ped = min(PED_MAX, best + int(rng.integers(0, spread)))
-        cands.append((random_path(rng, layers, mod), ped))
+            cands.append((random_path(rng, layers, mod), random_ped()))
     return cands
 
 
@@ -98,11 +111,8 @@ def make_item(cands, layers, mod, scale, nrec, erase, perm):
             "perm": perm}
 
 
-def pack_slot(cand):
-    path, ped = cand
-    bits = 0
-    for j, a in enumerate(path):
-        bits |= (a & ((1 << PAM_W) - 1)) << (j * PAM_W)
+def pack_slot(index, cand):
+    _, bits, ped = kbest_model.slot_word(index, cand)
     return bits, ped
 
 
@@ -175,13 +185,14 @@ def drive_window_cycle(dut, item, c, rng):
     path_word = 0
     ped_word = 0
     for s in range(PER_CYCLE):
-        cand = item["cands"][c * PER_CYCLE + s]
+        index = c * PER_CYCLE + s
+        cand = item["cands"][index]
         if cand is None:
             path_bits = int(rng.integers(0, 1 << 40))
             ped = int(rng.integers(0, 1 << 24))
         else:
             valid |= 1 << s
-            path_bits, ped = pack_slot(cand)
+            path_bits, ped = pack_slot(index, cand)
         path_word |= path_bits << (s * 8 * PAM_W)
         ped_word |= ped << (s * PED_W)
     dut.kb_cand_valid.value = valid
@@ -283,10 +294,16 @@ async def soft_relaxed_clip(dut):
         best = random_path(rng, layers, mod)
         base = int(rng.integers(0, 1 << 20))
         cands = [(best, base)]
-        for k in range(SLOTS - 1):
+        for k in range(1, SLOTS):
             path = list(best)
             path[0] = int(rng.choice(pam_levels(mod)))
-            cands.append((path, base + 1 + int(rng.integers(0, 1 << 12))) if k % 3 else None)
+            ped = base + 1 + int(rng.integers(0, 1 << 12))
+            if k % 3 == 1:
+                cands.append(None)
+            elif k in ALT_SLOTS:
+                cands.append(((path[0], ped), None))
+            else:
+                cands.append((path, ped))
         items.append(make_item(cands, layers, mod, int(rng.integers(1, 256)), random_nrec(rng), 0,
                                random_perm(rng, layers)))
     starts = schedule(items, [0] * len(items))
@@ -366,9 +383,9 @@ async def soft_float_max_log(dut):
             z = r @ a_true + rng.normal(scale=0.4, size=2)
             peds = [float(np.sum((z - r @ np.array(pt, dtype=float)) ** 2)) for pt in points]
             order = np.argsort(peds)
-            cands = [([points[k][0], points[k][1], 0, 0, 0, 0, 0, 0], min(PED_MAX, int(peds[k] * 256)))
-                     for k in order]
-            cands += [None] * (SLOTS - len(cands))
+            cands = [None] * SLOTS
+            for slot, k in zip(PATH_SLOTS, order):
+                cands[slot] = ([points[k][0], points[k][1], 0, 0, 0, 0, 0, 0], min(PED_MAX, int(peds[k] * 256)))
             nrec_value = float(2.0 ** rng.uniform(-2, 2))
             exp = int(np.floor(np.log2(nrec_value)))
             mant = int(nrec_value / 2.0**exp * 32768)
