@@ -1,3 +1,5 @@
+`include "../checkers/slv_chk_arm.sv"
+
 module slv_dispatch_chk #(
     parameter int FIFO_BEATS = 128,
     parameter int SIDE_DEPTH = 16
@@ -16,14 +18,15 @@ module slv_dispatch_chk #(
     input logic       out_tile_ret
 );
 
-  // checks arm at the first reset, because the state before it is random
-  reg chk_armed_q = 1'b0;
+  // checks start at the first reset
+  wire chk_armed;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      chk_armed_q <= 1'b1;
-    end
-  end
+  slv_chk_arm u_arm (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .armed   (chk_armed),
+      .released()
+  );
 
   localparam int LANE_PERIOD = 40;
   localparam int ISSUE_SPACING = 8;
@@ -41,57 +44,57 @@ module slv_dispatch_chk #(
 
   // issue rule
   a_issue_granted :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) ing_issue |-> dsp_can_issue);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) ing_issue |-> dsp_can_issue);
 
   a_issue_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed)
       ing_issue |=> !ing_issue [* ISSUE_SPACING - 1]);
 
   // lane order and cadence
   a_pointer_range :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) dsp_lane_ptr_q < 2'd3);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) dsp_lane_ptr_q < 2'd3);
 
   a_round_robin :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed)
       ing_issue |-> ##LANE_IN_LAT dsp_lane_start == (3'b001 << $past(
       chk_lane_q, LANE_IN_LAT
   )));
 
   a_start_from_issue :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) |dsp_lane_start |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) |dsp_lane_start |-> $past(
       ing_issue, LANE_IN_LAT
   ));
 
   a_start_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) $onehot0(dsp_lane_start));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) $onehot0(dsp_lane_start));
 
   for (genvar lane = 0; lane < 3; lane++) begin : g_cadence
     a_lane_cadence :
-    assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+    assert property (@(posedge clk) disable iff (!rst_n || !chk_armed)
         dsp_lane_start[lane] |=> !dsp_lane_start[lane] [* LANE_PERIOD - 1]);
   end
 
   // credit stays within its range
   a_beat_credit_max :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) int'(dsp_beat_credit_q) <= FIFO_BEATS);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) int'(dsp_beat_credit_q) <= FIFO_BEATS);
 
   a_side_credit_max :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) int'(dsp_side_credit_q) <= SIDE_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) int'(dsp_side_credit_q) <= SIDE_DEPTH);
 
   a_beat_credit_cover :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed)
       ing_issue |-> {4'd0, dsp_beats} <= dsp_beat_credit_q);
 
   a_side_credit_cover :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed)
       ing_issue && dsp_has_beats |-> dsp_side_credit_q != 5'd0);
 
   a_beat_return_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed)
       out_beat_ret && !ing_issue |-> int'(dsp_beat_credit_q) < FIFO_BEATS);
 
   a_tile_return_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed)
       out_tile_ret && !ing_issue |-> int'(dsp_side_credit_q) < SIDE_DEPTH);
 
 endmodule

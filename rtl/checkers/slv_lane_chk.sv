@@ -1,3 +1,5 @@
+`include "../checkers/slv_chk_arm.sv"
+
 module slv_lane_chk #(
     parameter int CTX_DEPTH = 8
 ) (
@@ -21,14 +23,15 @@ module slv_lane_chk #(
   input wire kb_cand_start;
   input wire lane_llr_valid;
 
-  // checks arm at the first reset, because the state before it is random
-  reg chk_armed_q = 1'b0;
+  // checks start at the first reset
+  wire chk_armed;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      chk_armed_q <= 1'b1;
-    end
-  end
+  slv_chk_arm u_arm (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .armed   (chk_armed),
+      .released()
+  );
 
   localparam int LastVec = (SLV_TILE_VEC - 1) * SLV_VEC_PERIOD;
   localparam int HistLen = SLV_LANE_LLR_LAT + LastVec;
@@ -65,24 +68,24 @@ module slv_lane_chk #(
 
   // input cadence
   a_start_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) lane_start |-> chk_since_start >= SLV_LANE_PERIOD);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) lane_start |-> chk_since_start >= SLV_LANE_PERIOD);
 
   a_search_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) kb_in_valid |-> chk_since_kb >= SLV_VEC_PERIOD);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) kb_in_valid |-> chk_since_kb >= SLV_VEC_PERIOD);
 
   // descriptor queue
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) chk_held <= CTX_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) chk_held <= CTX_DEPTH);
 
   a_queue_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) kb_cand_start |-> chk_held > 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) kb_cand_start |-> chk_held > 0);
 
   // fixed schedule from lane start
   a_qr_time :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) qr_out_valid == started(SLV_QR_LAT));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) qr_out_valid == started(SLV_QR_LAT));
 
   a_window_time :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) kb_cand_start == (started(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) kb_cand_start == (started(
       WinLat
   ) || started(
       WinLat + SLV_VEC_PERIOD
@@ -93,7 +96,7 @@ module slv_lane_chk #(
   )));
 
   a_llr_time :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) lane_llr_valid == (started(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) lane_llr_valid == (started(
       SLV_LANE_LLR_LAT
   ) || started(
       SLV_LANE_LLR_LAT + SLV_VEC_PERIOD

@@ -1,3 +1,5 @@
+`include "../checkers/slv_chk_arm.sv"
+
 module slv_ped_sort_chk (
     input wire        clk,
     input wire        rst_n,
@@ -11,14 +13,15 @@ module slv_ped_sort_chk (
     input wire [ 3:0] ps_count
 );
 
-  // checks arm at the first reset, because the state before it is random
-  reg chk_armed_q = 1'b0;
+  // checks start at the first reset
+  wire chk_armed;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      chk_armed_q <= 1'b1;
-    end
-  end
+  slv_chk_arm u_arm (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .armed   (chk_armed),
+      .released()
+  );
 
   localparam DEPTH = 10;
 
@@ -27,17 +30,17 @@ module slv_ped_sort_chk (
   assign chk_after_ins = (ps_clear ? 5'd0 : {1'b0, ps_count}) + {4'd0, ps_ins_valid[0]} + {4'd0, ps_ins_valid[1]};
 
   // never more entries than the depth
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) !ps_pop |-> chk_after_ins <= DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) !ps_pop |-> chk_after_ins <= DEPTH);
 
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) ps_pop |-> ps_head_valid);
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) ps_pop |-> ps_ins_valid == 2'b00 && !ps_clear);
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) ps_ins_valid[1] |-> ps_ins_valid[0]);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) ps_pop |-> ps_head_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) ps_pop |-> ps_ins_valid == 2'b00 && !ps_clear);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) ps_ins_valid[1] |-> ps_ins_valid[0]);
 
   // a replacement never sorts ahead of the entry it replaces
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) ps_pop && ps_rep_valid |-> ps_rep_key >= ps_head_key);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) ps_pop && ps_rep_valid |-> ps_rep_key >= ps_head_key);
 
   // pops in a row come out in nondecreasing order
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) ps_pop ##1 ps_pop |-> ps_head_key >= $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) ps_pop ##1 ps_pop |-> ps_head_key >= $past(
       ps_head_key
   ));
 

@@ -1,5 +1,7 @@
 // disable iff samples the reset that the design uses asynchronously
 /* verilator lint_off SYNCASYNCNET */
+`include "../checkers/slv_chk_arm.sv"
+
 module slv_qr_chk (
     clk,
     rst_n,
@@ -21,14 +23,15 @@ module slv_qr_chk (
   input wire [SLV_Z_TILE_W-1:0] qr_out_z;
   input wire [SLV_PERM_W-1:0] qr_out_perm;
 
-  // checks arm at the first reset, because the state before it is random
-  reg chk_armed_q = 1'b0;
+  // checks start at the first reset
+  wire chk_armed;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      chk_armed_q <= 1'b1;
-    end
-  end
+  slv_chk_arm u_arm (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .armed   (chk_armed),
+      .released()
+  );
 
   wire [SLV_REAL_LEVELS-1:0] chk_diag_negative;
   wire [SLV_REAL_LEVELS*SLV_REAL_LEVELS-1:0] chk_lower_nonzero;
@@ -69,28 +72,28 @@ module slv_qr_chk (
 
   // tile spacing and fixed latency
   a_in_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed)
       qr_in_valid |=> !qr_in_valid [* SLV_LANE_PERIOD - 1]);
 
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) qr_in_valid |-> ##SLV_QR_LAT qr_out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) qr_in_valid |-> ##SLV_QR_LAT qr_out_valid);
 
   a_no_spurious_out :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed)
       qr_out_valid |-> chk_in_history[SLV_QR_LAT-1]);
 
   // results
   a_diag_nonnegative :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) qr_out_valid |-> chk_diag_negative == 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) qr_out_valid |-> chk_diag_negative == 0);
 
   a_lower_zero :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) qr_out_valid |-> chk_lower_nonzero == 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) qr_out_valid |-> chk_lower_nonzero == 0);
 
   a_perm_complete :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) qr_out_valid |-> &chk_layer_seen);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) qr_out_valid |-> &chk_layer_seen);
 
   a_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) !qr_out_valid |-> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) !qr_out_valid |-> $stable(
       qr_out_r
   ) && $stable(
       qr_out_z
@@ -99,7 +102,7 @@ module slv_qr_chk (
   ));
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) !$isunknown(
       {qr_out_valid, qr_out_r, qr_out_z, qr_out_perm}
   ));
 

@@ -1,3 +1,5 @@
+`include "../checkers/slv_chk_arm.sv"
+
 module slv_soft_chk (
     clk,
     rst_n,
@@ -23,14 +25,15 @@ module slv_soft_chk (
   input wire soft_llr_valid;
   input wire [SLV_LLR_VEC_W-1:0] soft_llr;
 
-  // checks arm at the first reset, because the state before it is random
-  reg chk_armed_q = 1'b0;
+  // checks start at the first reset
+  wire chk_armed;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      chk_armed_q <= 1'b1;
-    end
-  end
+  slv_chk_arm u_arm (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .armed   (chk_armed),
+      .released()
+  );
 
   localparam LAYER_LLR_W = SLV_BITS_MAX * SLV_LLR_INT_W;
 
@@ -64,15 +67,15 @@ module slv_soft_chk (
 
   // windows never overlap
   a_start_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) kb_cand_start |-> chk_since_start >= SLV_VEC_PERIOD);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) kb_cand_start |-> chk_since_start >= SLV_VEC_PERIOD);
 
   // the best path is always present
   a_best_valid :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) kb_cand_start |-> kb_cand_best_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) kb_cand_start |-> kb_cand_best_valid);
 
   // fixed latency in both directions
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) soft_llr_valid == chk_start_d[SLV_SOFT_LAT-1]);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) soft_llr_valid == chk_start_d[SLV_SOFT_LAT-1]);
 
   // inactive layers, unused bits and erased vectors are zero
   genvar l;
@@ -80,23 +83,23 @@ module slv_soft_chk (
   generate
     for (l = 0; l < SLV_NUM_LAYER; l = l + 1) begin : g_layer
       a_inactive_zero :
-      assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+      assert property (@(posedge clk) disable iff (!rst_n || !chk_armed)
           soft_llr_valid && (l >= chk_layers_d[SLV_SOFT_LAT-1])
           |-> soft_llr[l*LAYER_LLR_W+:LAYER_LLR_W] == '0);
 
       a_erased_zero :
-      assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+      assert property (@(posedge clk) disable iff (!rst_n || !chk_armed)
           soft_llr_valid && chk_erase_d[SLV_SOFT_LAT-1]
           |-> soft_llr[l*LAYER_LLR_W+:LAYER_LLR_W] == '0);
 
       for (b = 0; b < SLV_BITS_MAX; b = b + 1) begin : g_bit
         a_unused_zero :
-        assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+        assert property (@(posedge clk) disable iff (!rst_n || !chk_armed)
             soft_llr_valid && (b >= 2 * (chk_mod_d[SLV_SOFT_LAT-1] + 1))
             |-> soft_llr[(l*SLV_BITS_MAX+b)*SLV_LLR_INT_W+:SLV_LLR_INT_W] == '0);
 
         a_symmetric_clip :
-        assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+        assert property (@(posedge clk) disable iff (!rst_n || !chk_armed)
             soft_llr_valid |-> soft_llr[(l*SLV_BITS_MAX+b)*SLV_LLR_INT_W+:SLV_LLR_INT_W]
                 != {1'b1, {(SLV_LLR_INT_W - 1) {1'b0}}});
       end

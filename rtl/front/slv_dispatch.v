@@ -74,7 +74,7 @@ module slv_dispatch #(
   wire    [              7:0] dsp_llrs;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                        dsp_has_beats;
-  wire                        dsp_lane_ready;
+  wire    [ SLV_NUM_LANE-1:0] dsp_lane_idle;
   wire                        dsp_gap_ready;
   wire                        dsp_beat_ready;
   wire                        dsp_side_ready;
@@ -92,7 +92,7 @@ module slv_dispatch #(
 
   // issue rule
   assign dsp_has_beats = |dsp_beats;
-  assign dsp_lane_ready = dsp_lane_age_q[dsp_lane_ptr_q] == LANE_PERIOD;
+  wire dsp_lane_ready = |(dsp_lane_idle & ({{(SLV_NUM_LANE - 1) {1'b0}}, 1'b1} << dsp_lane_ptr_q));
   assign dsp_gap_ready = dsp_gap_q == ISSUE_SPACING;
   assign dsp_beat_ready = dsp_beat_credit_q >= {{(BEAT_CREDIT_W - SLV_BEATS_W) {1'b0}}, dsp_beats};
   assign dsp_side_ready = dsp_side_credit_q != {SIDE_CREDIT_W{1'b0}};
@@ -170,6 +170,15 @@ module slv_dispatch #(
       end
     end
   end
+
+  // free lanes, picked in the issue rule by a decoded pointer rather than an index, so that the
+  // unused pointer value 3 reads as busy in simulation and in the netlist alike
+  genvar lane_idx;
+  generate
+    for (lane_idx = 0; lane_idx < SLV_NUM_LANE; lane_idx = lane_idx + 1) begin : g_lane_idle
+      assign dsp_lane_idle[lane_idx] = dsp_lane_age_q[lane_idx] == LANE_PERIOD;
+    end
+  endgenerate
 
   // descriptor, vectors and channel matrix
   always @(posedge clk) begin
