@@ -29,6 +29,17 @@ test-unit:
 test-top:
 	cd dv && python3 -m pytest -n $(NPROC) -q -rxXs tests/top
 
+COVERAGE_DIR = $(BUILD)/coverage
+
+.PHONY: test-coverage coverage
+
+test-coverage:
+	rm -rf $(COVERAGE_DIR)
+	SLV_COVERAGE=1 $(MAKE) --no-print-directory test
+
+coverage:
+	python3 dv/coverage/report.py --data $(COVERAGE_DIR)
+
 elab:
 	$(ELAB_CMD)
 
@@ -50,6 +61,18 @@ synth-unit:
 
 formal:
 	python3 formal/run_formal.py --build $(BUILD)/formal
+
+PNR_UNITS ?= slv_dispatch slv_timing slv_host slv_output slv_chan_store slv_ingest
+PNR_DIR ?= $(BUILD)/pnr
+
+.PHONY: pnr
+
+pnr:
+	status=0; for unit in $(PNR_UNITS); do \
+	  $(call PNR_CMD,$$unit) || status=1; \
+	done; \
+	python3 syn/check_layout.py --build $(PNR_DIR) $(PNR_UNITS) || status=1; \
+	exit $$status
 
 tools-version:
 	$(TOOLS_VERSION_CMD)

@@ -27,12 +27,33 @@ def build_root():
     return Path(os.environ.get("SLV_BUILD_DIR", REPO / "build")) / "sim"
 
 
+def coverage_on():
+    return os.environ.get("SLV_COVERAGE", "0") == "1"
+
+
+def coverage_plusargs(run_name, enabled):
+    """Plusargs that send a coverage build's data to its own file in <build>/coverage/runs.
+
+    The marker written first lets the report name a run that ended without its data.
+    """
+    if not enabled:
+        return []
+    runs = Path(os.environ.get("SLV_BUILD_DIR", REPO / "build")) / "coverage" / "runs"
+    runs.mkdir(parents=True, exist_ok=True)
+    node = os.environ.get("PYTEST_CURRENT_TEST", "").split(" ")[0]
+    stem = "".join(c if c.isalnum() or c in "._-" else "_" for c in f"{node}.{run_name}")
+    data = runs / f"{stem}.dat"
+    data.unlink(missing_ok=True)
+    (runs / f"{stem}.started").write_text(f"{node} {run_name}\n")
+    return [f"+verilator+coverage+file+{data}"]
+
+
 def run(name, toplevel, test_module, module_dir, sources, seed, extra_sources=(), parameters=None,
         testcase=None, coverage=None, extra_env=None):
     """Compile `sources` with assertions on and random initial state, then run."""
     build_dir = build_root() / name
     if coverage is None:
-        coverage = os.environ.get("SLV_COVERAGE", "0") == "1"
+        coverage = coverage_on()
     build_args = [
         "--assert",
         "--x-assign", "unique",
@@ -69,7 +90,8 @@ def run(name, toplevel, test_module, module_dir, sources, seed, extra_sources=()
         test_dir=build_dir,
         seed=seed,
         testcase=testcase,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+        + coverage_plusargs(f"{name}.{testcase or 'all'}", coverage),
         extra_env=env,
     )
     check_results(results)

@@ -43,7 +43,7 @@ def build_top(name="top"):
         "--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-DECLFILENAME",
         "-Wno-UNUSEDSIGNAL", "-Wno-UNUSEDPARAM", "--timing", "-O2",
     ]
-    if os.environ.get("SLV_COVERAGE", "0") == "1":
+    if slv_runner.coverage_on():
         args += ["--coverage-line", "--coverage-user"]
     includes = sorted(include_dir().glob("*.vh"))
     stamp = build_dir / "sources.sha256"
@@ -60,17 +60,20 @@ def build_top(name="top"):
 
 def run_top(test_module, module_dir, testcase, seed, extra_env=None, build_name=None):
     """Run one cocotb test of `test_module` against the shared build of the top (SLV_TOP_BUILD names it)."""
-    build_dir = build_top(build_name or os.environ.get("SLV_TOP_BUILD", "top"))
+    build_name = build_name or os.environ.get("SLV_TOP_BUILD", "top")
+    build_dir = build_top(build_name)
     test_dir = build_dir / "runs" / f"{test_module}.{testcase}"
     test_dir.mkdir(parents=True, exist_ok=True)
     env = {"PYTHONPATH": os.pathsep.join([str(slv_runner.REPO / "dv"), str(Path(module_dir))])}
     if "SLV_LLR_AGNOSTIC" in os.environ:
         env["SLV_LLR_AGNOSTIC"] = os.environ["SLV_LLR_AGNOSTIC"]
     env.update(extra_env or {})
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    plusargs += slv_runner.coverage_plusargs(f"{build_name}.{test_module}.{testcase}", slv_runner.coverage_on())
     runner = get_runner("verilator")
     results = runner.test(test_module=test_module, hdl_toplevel="slv_top", hdl_toplevel_lang="verilog",
                           build_dir=build_dir, test_dir=test_dir, seed=seed, testcase=testcase,
-                          plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"], extra_env=env)
+                          plusargs=plusargs, extra_env=env)
     slv_runner.check_results(results)
 
 
