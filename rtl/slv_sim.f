@@ -2,6 +2,7 @@
 -F slv_macros.f
 checkers/slv_chan_store_chk.sv
 checkers/slv_dispatch_chk.sv
+checkers/slv_flow_chk.sv
 checkers/slv_host_chk.sv
 checkers/slv_ingest_chk.sv
 checkers/slv_kbest_chk.sv

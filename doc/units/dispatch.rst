@@ -181,5 +181,8 @@ lane bus contents and timing of every start.
      - the beat credit alone holds issue for 3,674 cycles
      - pass
 
-The formal proofs that cover the dispatcher together with the output unit are
-described in the output unit's document.
+The dispatcher is proved together with the output unit, as described in
+Verification, section Formal proofs. The proofs cover the round robin, the
+issue spacing, the lane period, both credits and the issue order through the
+output unit. The checker of those properties in the top-level simulation is
+described in Output unit, section Formal proofs.

@@ -271,40 +271,76 @@ TKEEP, TLAST, TUSER and the tile return).
 Formal proofs
 -------------
 
-The harness ``formal/slv_credit_harness.sv`` connects the dispatcher and the
-output unit with the lanes replaced by a fixed delay (vector 0 two cycles after
-the lane start), a 16-beat FIFO and a 4-entry side queue. Descriptors, offers
-and the sink are free inputs. The ingest is assumed never to offer a tile
-without valid vectors. The first tile reaches the FIFO 38 cycles after the
-reset ends, so the depths below cover several tiles in flight, full credits
-and credit returns that meet new issues. Each proof is run from the repository
-root and is bounded.
+The dispatcher and the output unit are proved together, at reduced sizes and
+with the lanes left out, as described in Verification, section Formal proofs.
+The proofs are unbounded. They show that tiles are started, merged and sent
+in issue order, that every tile's beats are written in the window that ends
+exactly at its fixed latency, that none of the FIFO, the side queue and the
+schedule queue overflows under any sink, and that every tile leaves the port
+with exactly its beat count.
 
-.. list-table::
+The checker ``rtl/checkers/slv_flow_chk.sv`` states the same properties as
+concurrent assertions at full size. It is bound to ``slv_top`` in every
+top-level simulation and keeps its own record of the tiles in flight. It also
+asserts that no tile without beats is issued, which the proofs assume.
+
+With the checker bound, the five tests of ``tests/top/test_top_functional.py``
+pass, each in 29 to 61 seconds on a loaded machine. The same tests were not
+run without the checker, so its cost in run time is not measured.
+
+Every assertion but one was shown to fail by
+``python3 formal/run_flow_faults.py``. It
+runs ``formal/slv_flow_tb.sv``, which connects the dispatcher and the output
+unit at full size with the checker, for 30,000 cycles with random descriptors
+and offers and a sink that is ready in 70 percent of cycles and stalls for 900
+cycles in every 4,000 (``SEED_FLOW`` = 7101). On the RTL as it is, 1,710 tiles
+are sent and no assertion fails. Each fault is one line changed in a copy of
+the RTL, and a fault counts only if an assertion of the checker fails.
+
+.. list-table:: Faults and the assertions that failed
    :header-rows: 1
+   :widths: 40 60
 
-   * - Command
-     - Property
-     - Engine, depth
-     - Result
-   * - ``sby -f formal/order.sby``
-     - lane starts follow issue order and the round robin, and every beat on
-       the port belongs to the oldest tile not yet returned
-     - smtbmc bitwuzla, 64 cycles
-     - pass
-   * - ``sby -f formal/credit.sby``
-     - FIFO, side queue and schedule queue never exceed their depth, no write
-       into a full FIFO or side queue, both credits within range
-     - smtbmc bitwuzla, 60 cycles
-     - pass
-   * - ``sby -f formal/latency.sby``
-     - the last beat of any tile enters the FIFO exactly
-       ``SLV_LANE_IN_LAT + LLR_LAT + 33`` cycles after its issue
-     - smtbmc bitwuzla, 100 cycles
-     - pass
+   * - Fault
+     - Assertions that failed
+   * - lane pointer wraps after lane 1
+     - ``a_start_in_order``
+   * - second issue stage never set, so no lane starts
+     - ``a_start_on_time``, ``a_merge_on_time``, ``a_write_on_time``,
+       ``a_write_window``
+   * - window start one cycle late
+     - ``a_merge_in_order``, ``a_merge_on_time``, ``a_write_in_window``,
+       ``a_write_on_time``, ``a_write_window``
+   * - schedule queue never popped
+     - ``a_sched_room``, ``a_merge_in_order``, ``a_merge_on_time``,
+       ``a_write_in_window``, ``a_write_on_time``, ``a_write_window``,
+       ``a_port_in_order``, ``a_leave_written``, ``a_leave_last``,
+       ``a_tile_return``, ``a_beat_credit``, ``a_side_credit``
+   * - skid register never loaded
+     - ``a_port_in_order``, ``a_leave_last``, ``a_tile_return``,
+       ``a_beat_credit``, ``a_side_credit``
+   * - beat credit returned twice per beat
+     - ``a_beat_credit``
+   * - issue ignores both credits
+     - ``a_fifo_room``, ``a_side_room``, ``a_port_in_order``,
+       ``a_leave_written``, ``a_leave_last``, ``a_tile_return``,
+       ``a_beat_credit``, ``a_side_credit``
+   * - issue ignores the side-queue credit
+     - ``a_side_room``, ``a_port_in_order``, ``a_leave_written``,
+       ``a_leave_last``, ``a_tile_return``, ``a_beat_credit``,
+       ``a_side_credit``
+   * - output register not loaded from a read
+     - ``a_offer_bound``
+   * - tile return on TLAST instead of the tile's last beat
+     - ``a_tile_return``, ``a_side_credit``
+   * - beat return on the FIFO read instead of the handshake
+     - ``a_beat_return``, ``a_beat_credit``
 
-An unbounded proof of the credit property with abc pdr did not converge, and
-a 64-cycle run checked steps 0 to 62 without a counterexample but was stopped
-at its time limit in the last step. Neither is claimed. Each bounded run took
-8 to 45 minutes on a loaded 8-core machine. ``make formal`` runs the three proofs through
-``formal/run_formal.py``, which fails unless every one passes.
+The testbench was also run by hand in the simulator used for four-state runs,
+whose commands belong in ``tools/``. The RTL as it is passes there with 1,708
+tiles sent, and the late window fails the same five assertions as above.
+
+No fault fails ``a_issue_has_beats``, which checks the ingest. A fault that
+makes the issue ignore only the beat credit fails nothing at full size,
+because 16 tiles of at most 8 beats never need more than the 128 beats of the
+FIFO (see Tile dispatcher, section Credit).
