@@ -7,8 +7,10 @@ checkers/slv_host_chk.sv
 checkers/slv_ingest_chk.sv
 checkers/slv_kbest_chk.sv
 checkers/slv_lane_chk.sv
+checkers/slv_lane_quality_chk.sv
 checkers/slv_output_chk.sv
 checkers/slv_ped_sort_chk.sv
 checkers/slv_qr_chk.sv
 checkers/slv_soft_chk.sv
+checkers/slv_stats_chk.sv
 checkers/slv_timing_chk.sv

@@ -24,10 +24,16 @@ lane/slv_kbest_pe2.v
 lane/slv_kbest_residual.v
 lane/slv_kbest_root.v
 lane/slv_lane.v
+lane/slv_lane_quality.v
 lane/slv_ped_sort.v
 lane/slv_qr.v
 lane/slv_qr_sort.v
 lane/slv_soft.v
 lane/slv_soft_gain.v
 lane/slv_soft_llr.v
+stats/slv_stats.v
+stats/slv_stats_acc.v
+stats/slv_stats_div.v
+stats/slv_stats_form.v
+stats/slv_stats_page.v
 slv_top.v

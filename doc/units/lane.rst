@@ -4,8 +4,9 @@ Lane
 A lane (``slv_lane``) detects one tile of four vectors every 40 cycles. It
 contains one sorted QR engine (``slv_qr``), one K-best search (``slv_kbest``)
 and one soft-output unit (``slv_soft``), a queue of the descriptor fields that
-the soft-output unit needs, and the feed that hands the tile's four Z vectors
-to the search 10 cycles apart. The top level instantiates three lanes. A lane
+the soft-output unit needs, the feed that hands the tile's four Z vectors to
+the search 10 cycles apart, and the quality unit (``slv_lane_quality``) that
+forms one record per tile for the quality statistics unit. The top level instantiates three lanes. A lane
 never stalls, and every step runs a fixed number of cycles after
 ``lane_start``.
 
@@ -52,11 +53,21 @@ Interface
      - 416
      - out
      - 32 internal LLRs of one vector, format of ``soft_llr``
+   * - ``lane_st_valid``
+     - 1
+     - out
+     - one cycle per tile, ``SLV_ST_REC_LAT`` cycles after ``lane_start``
+   * - ``lane_st_rec``
+     - ``SLV_ST_REC_W``
+     - out
+     - the tile's quality record, valid with ``lane_st_valid``
 
-Only the layers, modulation, scale, noise reciprocal and erase fields of the
-descriptor are used in the lane. The valid mask is not: padded vectors are
-zero, pass through like any other, and their LLRs are dropped by the output
-unit.
+The detection path uses only the layers, modulation, scale, noise reciprocal
+and erase fields of the descriptor. The valid mask is not used there: padded
+vectors are zero, pass through like any other, and their LLRs are dropped by
+the output unit. The quality record also takes the allocation, slot and valid
+mask, and leaves padded vectors out of its energies. The record, its best-path
+rule and its timing are described in the quality statistics unit chapter.
 
 Schedule
 --------
@@ -78,12 +89,16 @@ Schedule
        ``slv_soft``
    * - ``t + SLV_LANE_LLR_LAT + 10v``
      - ``lane_llr_valid`` for vector ``v``
+   * - ``t + SLV_ST_REC_LAT``
+     - ``lane_st_valid``, 15 cycles after the candidate window of vector 3
 
 ``SLV_LANE_LLR_LAT`` is ``SLV_QR_LAT + SLV_KB_LAT + SLV_SOFT_LAT`` and is
 defined in ``rtl/include/slv_latency.vh``.
 
 Vector 0 is taken from the QR outputs in the cycle of ``qr_out_valid``, so R
-and vector 0 reach the search without a register in between. The QR outputs
+and vector 0 reach the search without a register in between. Vectors 1 to 3
+are selected from the held Z by a case on the vector number, so no index can
+reach past the three held vectors. The QR outputs
 are sampled only in that cycle. The search's layers and modulation come from
 the queue entry in the same cycle and from a copy held for vectors 1 to 3.
 
@@ -166,6 +181,12 @@ appears exactly at ``lane_start + SLV_LANE_LLR_LAT + 10v``.
      - a zero column, a repeated column, column norms in reverse order, and a
        plain channel, for every modulation with four layers, back to back
      - pass
+
+``dv/tests/unit/lane/test_lane_quality.py`` checks the quality record of
+every tile against the QR and K-best models (see the quality statistics unit
+chapter for its tests). Its build also binds ``rtl/checkers/slv_lane_quality_chk.sv``,
+which asserts the record's cycle and the bounds of the R and Z store and of
+the record's descriptor queue.
 
 Both tests passed with ``SLV_QR_LAT`` = 44 and ``SLV_KB_LAT`` = 94, which
 give a lane LLR latency of 153 cycles. The bound checkers of the QR engine,

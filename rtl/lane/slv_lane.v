@@ -6,24 +6,29 @@ module slv_lane (
     lane_y,
     lane_desc,
     lane_llr_valid,
-    lane_llr
+    lane_llr,
+    lane_st_valid,
+    lane_st_rec
 );
 
   `include "slv_params.vh"
   `include "slv_tile_desc.vh"
   `include "slv_latency.vh"
+  `include "slv_stats.vh"
 
   input wire clk;
   input wire rst_n;
   input wire lane_start;
   input wire [SLV_H_W-1:0] lane_h;
   input wire [SLV_TILE_Y_W-1:0] lane_y;
-  // only the fields of the soft-output unit are used here
+  // the lane uses only some of the descriptor fields
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [SLV_TD_W-1:0] lane_desc;
   /* verilator lint_on UNUSEDSIGNAL */
   output wire lane_llr_valid;
   output wire [SLV_LLR_VEC_W-1:0] lane_llr;
+  output wire lane_st_valid;
+  output wire [SLV_ST_REC_W-1:0] lane_st_rec;
 
   // an entry lives from lane start to the fourth candidate window, at most
   // 44 + 30 + 96 cycles, so no more than five tiles are held
@@ -39,6 +44,8 @@ module slv_lane (
   localparam FEED_W = 4;
   localparam [FEED_W-1:0] FEED_DUE = SLV_VEC_PERIOD;
   localparam [VEC_W-1:0] VEC_LAST = {VEC_W{1'b1}};
+  localparam [VEC_W-1:0] FEED_VEC1 = 1;
+  localparam [VEC_W-1:0] FEED_VEC2 = 2;
 
   // tile fields kept for the search and the soft-output unit
   wire [       CTX_W-1:0] lane_ctx_in;
@@ -129,7 +136,7 @@ module slv_lane (
   reg  [                  FEED_W-1:0] lane_feed_cnt_q;
   reg  [                   VEC_W-1:0] lane_feed_vec_q;
   wire                                lane_feed_due;
-  wire [                   VEC_W-1:0] lane_feed_idx;
+  reg  [             SLV_Z_VEC_W-1:0] lane_feed_z;
   wire                                kb_in_valid;
   wire [             SLV_Z_VEC_W-1:0] kb_in_z;
   wire [            SLV_LAYERS_W-1:0] kb_in_layers;
@@ -166,9 +173,18 @@ module slv_lane (
   end
 
   assign lane_feed_due = lane_feed_q & (lane_feed_cnt_q == FEED_DUE);
-  assign lane_feed_idx = lane_feed_vec_q - 1'b1;
+
+  // held vectors 1 to 3 by case, so that no index reaches past the array
+  always @(*) begin
+    case (lane_feed_vec_q)
+      FEED_VEC1: lane_feed_z = lane_z_q[0+:SLV_Z_VEC_W];
+      FEED_VEC2: lane_feed_z = lane_z_q[SLV_Z_VEC_W+:SLV_Z_VEC_W];
+      default:   lane_feed_z = lane_z_q[2*SLV_Z_VEC_W+:SLV_Z_VEC_W];
+    endcase
+  end
+
   assign kb_in_valid = qr_out_valid | lane_feed_due;
-  assign kb_in_z = qr_out_valid ? qr_out_z[0+:SLV_Z_VEC_W] : lane_z_q[lane_feed_idx*SLV_Z_VEC_W+:SLV_Z_VEC_W];
+  assign kb_in_z = qr_out_valid ? qr_out_z[0+:SLV_Z_VEC_W] : lane_feed_z;
   assign kb_in_layers = qr_out_valid ? lane_qr_layers : lane_kb_layers_q;
   assign kb_in_mod = qr_out_valid ? lane_qr_mod : lane_kb_mod_q;
 
@@ -204,6 +220,24 @@ module slv_lane (
       .soft_in_perm  (lane_perm_q[lane_soft_ptr_q]),
       .soft_llr_valid(lane_llr_valid),
       .soft_llr      (lane_llr)
+  );
+
+  // tile quality record
+  slv_lane_quality u_quality (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lane_start   (lane_start),
+      .lane_desc    (lane_desc),
+      .qr_out_valid (qr_out_valid),
+      .qr_out_r     (qr_out_r),
+      .qr_out_z     (qr_out_z),
+      .qr_out_perm  (qr_out_perm),
+      .kb_cand_start(kb_cand_start),
+      .kb_cand_valid(kb_cand_valid),
+      .kb_cand_path (kb_cand_path),
+      .kb_cand_ped  (kb_cand_ped),
+      .lane_st_valid(lane_st_valid),
+      .lane_st_rec  (lane_st_rec)
   );
 
 endmodule
