@@ -92,7 +92,14 @@ Each test prints its measured figures in lines of the form
        ready 80% of cycles (seed 4402), strobes every 13,166 cycles
      - every allocation's last beat of every symbol by its deadline, which is
        the issue time of its last tile at 3 tiles per 40 cycles plus 280
-       cycles after the symbol strobe
+       cycles after the symbol strobe, and the design agrees: counter
+       LATE_OUTPUT reads 0 and the event log is empty
+   * - ``four_symbols_tight_deadlines``
+     - the same run with every deadline 103 cycles shorter, which falls
+       within the margins of the run above
+     - the event log holds exactly the late last beats that the model
+       predicts from the run's own handshakes, with the same kinds, fields
+       and stamps in the same order, and counter LATE_OUTPUT counts them
    * - ``exact_latency_random_tiles``
      - two slots of eight symbols, eight allocations each covering all 16
        layer and modulation pairs, random noise codes (1 and 65,535
@@ -298,6 +305,29 @@ lowest SNR and below 0.01% at the highest.
      - 3,829 cycles
      - more than 1,000
      - pass
+
+.. list-table:: Deadlines and event log in the four-symbol runs
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Target
+     - Result
+   * - 80%-ready sink, counter LATE_OUTPUT and records in the event log
+     - 0 and 0
+     - 0 and 0
+     - pass
+   * - deadlines 103 cycles shorter, last beats late by the model
+     - 6 of 16, three more exactly on their deadline
+     -
+     -
+   * - those records read from the event log against the model
+     - 6 of 6 equal in kind, fields, stamp and order, LATE_OUTPUT 6
+     - equal
+     - pass
+
+These figures were measured by the two four-symbol tests of ``make test-top``,
+run alone on a copy of the sources taken before the event log was committed.
 
 Known issues
 ------------

@@ -3,6 +3,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from model import spec_constants as spec
+from model.stats_model import StatsModel
 
 
 @dataclass
@@ -62,6 +63,7 @@ class Tile:
     nvar: int = None
     epoch: int = 0
     reason: str = ""
+    strobe_cycle: int = None
 
     def valid_vectors(self):
         return [i for i in range(spec.SLV_TILE_VEC) if (self.vmask >> i) & 1]
@@ -145,7 +147,135 @@ def _load_nrec_word():
     return getattr(nrec_model, "nrec_word", None)
 
 
-class TopModel:
+# deadline checks and event log, condition side
+
+CYCLE_MASK = (1 << spec.SLV_CYCLE_W) - 1
+STROBED_SYMBOLS = spec.SYMBOLS_PER_SLOT
+
+
+def _offered_cycle(beat):
+    """First cycle in which a beat was on the port; the handshake cycle when the log does not say."""
+    offered = getattr(beat, "offered", None)
+    return beat.cycle if offered is None else offered
+
+
+@dataclass
+class EventRecord:
+    """One event log record; fields that its kind does not name stay 0."""
+    cycle: int
+    kind: int
+    cause: int = 0
+    alloc: int = 0
+    symbol: int = 0
+    slot: int = 0
+    rnti: int = 0
+    epoch: int = 0
+    time: int = None
+
+    def words(self):
+        word0 = ((self.kind << spec.SLV_EL0_KIND_LSB) | (self.cause << spec.SLV_EL0_CAUSE)
+                 | (self.alloc << spec.SLV_EL0_ALLOC_LSB) | ((self.symbol & 0xF) << spec.SLV_EL0_SYM_LSB)
+                 | ((self.slot & 0xFF) << spec.SLV_EL0_SLOT_LSB) | (1 << spec.SLV_EL0_VALID))
+        time = self.time or 0
+        return [word0, self.rnti << spec.SLV_EL1_RNTI_LSB, time & 0xFFFFFFFF, (time >> 32) & 0xFFFFFFFF]
+
+    def fields(self):
+        return (self.kind, self.cause, self.alloc, self.symbol, self.slot & 0xFF, self.rnti, self.time)
+
+    def __str__(self):
+        name = LOG_KIND_NAMES.get(self.kind, str(self.kind))
+        return (f"{name} cause {self.cause} alloc {self.alloc} symbol {self.symbol} slot {self.slot} "
+                f"rnti 0x{self.rnti:04x} cycle {self.cycle} time 0x{(self.time or 0):016x}")
+
+
+def decode_record(words):
+    """Four EVLOG_DATA words as a record with cycle unknown, or None for an empty log."""
+    if not (words[0] >> spec.SLV_EL0_VALID) & 1:
+        return None
+    word0 = words[0]
+    return EventRecord(cycle=None, kind=(word0 >> spec.SLV_EL0_KIND_LSB) & 0xF,
+                       cause=(word0 >> spec.SLV_EL0_CAUSE) & 1, alloc=(word0 >> spec.SLV_EL0_ALLOC_LSB) & 0xF,
+                       symbol=(word0 >> spec.SLV_EL0_SYM_LSB) & 0xF, slot=(word0 >> spec.SLV_EL0_SLOT_LSB) & 0xFF,
+                       rnti=(words[1] >> spec.SLV_EL1_RNTI_LSB) & 0xFFFF, time=words[2] | (words[3] << 32))
+
+
+LOG_KIND_NAMES = {spec.SLV_LOG_LATE_INPUT: "LATE_INPUT", spec.SLV_LOG_LATE_OUTPUT: "LATE_OUTPUT",
+                  spec.SLV_LOG_SLOT_SKIPPED: "SLOT_SKIPPED", spec.SLV_LOG_LATE_CHAN: "LATE_CHAN",
+                  spec.SLV_LOG_TLAST_MISSING: "TLAST_MISSING", spec.SLV_LOG_EARLY_END: "EARLY_END",
+                  spec.SLV_LOG_SYM_SEQ: "SYM_SEQ"}
+
+
+@dataclass
+class SymbolSpan:
+    """Cycles in which a symbol is in progress, for the late-input check at strobes.
+
+    In progress from start + 1 up to and including end. After an early end with
+    erased tiles to issue, end is the early end and the span reaches on to the
+    issue of the last erased tile, which the port shows only with the sink
+    always ready. bound is the last cycle it can reach (the next first beat's
+    handshake minus one).
+    """
+    epoch: int
+    slot: int
+    symbol: int
+    start: int
+    end: int = None
+    erased: list = field(default_factory=list)
+    bound: int = None
+
+    def erased_end(self, issue_of):
+        """Issue cycle of the last erased tile, None while not known."""
+        if not self.erased:
+            return self.end
+        cycles = [issue_of(tile) for tile in self.erased]
+        return None if None in cycles else max(cycles)
+
+
+class EventConditions:
+    """Conditions that the detector logs, collected by TopModel during its replay.
+
+    Late output and the late input of cause 1 need the LLR handshakes and the
+    symbol spans of the whole run, so EventLogModel adds them afterwards.
+    """
+
+    def _ev_reset_state(self):
+        self.in_deadline = spec.SLV_IN_DEADLINE_RESET
+        self.sym_strobe_cycle = {}
+
+    def _ev_condition(self, cycle, kind, **fields):
+        self.conditions.append(EventRecord(cycle, kind, epoch=self.epoch, **fields))
+
+    def _ev_symbol_start(self, cycle):
+        index = self.symbol["index"]
+        if self.spans and self.spans[-1].epoch == self.epoch and self.spans[-1].bound is None:
+            self.spans[-1].bound = cycle - 1
+        self.spans.append(SymbolSpan(self.epoch, self.symbol["slot"], index, cycle))
+        strobe = self.symbol["strobe"]
+        if index < STROBED_SYMBOLS and strobe is not None and ((cycle - strobe) & CYCLE_MASK) > self.in_deadline:
+            self._ev_condition(cycle, spec.SLV_LOG_LATE_INPUT, cause=0, slot=self.symbol["slot"], symbol=index)
+
+    def _ev_symbol_end(self, cycle, early, erased):
+        span = self.spans[-1]
+        span.end = cycle
+        if early:
+            self._ev_condition(cycle, spec.SLV_LOG_EARLY_END, slot=self.symbol["slot"], symbol=self.symbol["index"])
+            span.erased = list(erased)
+            if not span.erased:
+                span.bound = cycle
+        else:
+            span.bound = cycle
+
+    def _ev_cut(self, cycle):
+        """A reset falls after edge `cycle`: an open symbol stops being in progress there."""
+        if self.spans and self.spans[-1].epoch == self.epoch:
+            span = self.spans[-1]
+            if span.end is None:
+                span.end = cycle
+            if span.bound is None or span.bound > cycle:
+                span.bound = cycle
+
+
+class TopModel(EventConditions):
     """Transaction-level model of the whole block.
 
     run() replays what the monitors saw (APB transfers, strobes, accepted RE and
@@ -166,6 +296,9 @@ class TopModel:
         self.tiles = []
         self.violations = []
         self.commits = []
+        self.stats = StatsModel()
+        self.conditions = []
+        self.spans = []
         self._reset_state(epoch=0)
 
     # state
@@ -192,6 +325,7 @@ class TopModel:
         self.ch_late_packet = None
         self.ingest = "drop_reset"
         self.symbol = None
+        self._ev_reset_state()
 
     def _write_slot(self):
         return self.pending.slot if self.pending is not None else self.slot_next & 0xFF
@@ -231,6 +365,8 @@ class TopModel:
             for name, index in COUNTER_INDEX.items():
                 if (data >> index) & 1:
                     self.counters[name] = 0
+        elif addr == spec.SLV_REG_IN_DEADLINE:
+            self.in_deadline = merge(self.in_deadline) & ((1 << spec.SLV_IN_DEADLINE_W) - 1)
 
     def _slot_next_write(self, data):
         self.slot_next = data & 0xFF
@@ -247,6 +383,7 @@ class TopModel:
                 entries = [self._decode(w) for w in self.shadow[:min(self.alloc_count, spec.SLV_NUM_ALLOC)]]
             if self.pending is not None:
                 self.counters["SLOT_SKIPPED"] += 1
+                self._ev_condition(strobe.cycle, spec.SLV_LOG_SLOT_SKIPPED, slot=self.pending.slot)
                 self.write_bank.retag(self.slot_next)
             self.pending = _Table(self.slot_next & 0xFF, entries, len(self.strobe_log))
             self.slot_next = (self.slot_next + 1) & 0xFF
@@ -256,6 +393,7 @@ class TopModel:
             self.symbol_in_slot = getattr(self, "symbol_in_slot", 0) + 1
         index = min(self.symbol_in_slot, spec.SYMBOLS_PER_SLOT - 1)
         self.sym_time[index] = strobe.time
+        self.sym_strobe_cycle[index] = strobe.cycle
         self.strobe_log.append((strobe.cycle, strobe.slot, index))
         if self.ingest == "drop_reset":
             self.ingest = "idle"
@@ -268,6 +406,7 @@ class TopModel:
             self._commit(cycle, "between symbols")
 
     def _commit(self, cycle, why):
+        self.stats.commit(cycle, self.active, self.epoch, why, self.strobe_log)
         table = self.pending
         entries = []
         previous_end = None
@@ -314,6 +453,7 @@ class TopModel:
             if self.ch_late_packet is not self.ch_sop:
                 self.ch_late_packet = self.ch_sop
                 self.counters["LATE_CHAN"] += 1
+                self._ev_condition(beat.cycle, spec.SLV_LOG_LATE_CHAN, alloc=self.ch_sop.alloc, slot=beat.slot)
         else:
             self.violations.append(
                 f"channel beat tagged slot {beat.slot} accepted in cycle {beat.cycle} while the write bank "
@@ -353,10 +493,13 @@ class TopModel:
                                    "before its strobe")
         if index != self.last_started + 1:
             self.counters["SYM_SEQ"] += 1
+            self._ev_condition(beat.cycle, spec.SLV_LOG_SYM_SEQ, slot=self.active.slot, symbol=index)
         self.last_started = index
         self.ingest = "symbol"
         self.symbol = {"index": index, "count": 0, "slot": self.active.slot, "time": self.sym_time[index],
-                       "table": self.active.entries, "bank": self.read_bank, "tiles": {}, "issued": set()}
+                       "table": self.active.entries, "bank": self.read_bank, "tiles": {}, "issued": set(),
+                       "strobe": self.sym_strobe_cycle.get(index)}
+        self._ev_symbol_start(beat.cycle)
         return True
 
     def _allocation_of(self, tile_index):
@@ -376,7 +519,8 @@ class TopModel:
         bank = self.symbol["bank"]
         h = bank.tiles.get(tile_index)
         tile = Tile(alloc, entry, self.symbol["slot"], self.symbol["index"], self.symbol["time"], tile_index,
-                    vmask, tile_index == tiles[0], tile_index == tiles[-1], epoch=self.epoch)
+                    vmask, tile_index == tiles[0], tile_index == tiles[-1], epoch=self.epoch,
+                    strobe_cycle=self.symbol["strobe"])
         if erase_reason is not None:
             tile.erase, tile.reason = True, erase_reason
         elif h is None:
@@ -392,12 +536,14 @@ class TopModel:
     def _issue(self, tile, cycle):
         tile.issue_cycle = cycle
         self.tiles.append(tile)
+        self.stats.tile(tile)
         self.counters["TILE_ISSUED"] += 1
         if tile.erase:
             self.counters["ERASED_TILE"] += 1
         self.symbol["issued"].add(tile.tile)
 
-    def _end_symbol(self, early):
+    def _end_symbol(self, early, cycle=None):
+        issued_before = len(self.tiles)
         if early:
             self.counters["EARLY_END"] += 1
             for tile_index in range(spec.SLV_NUM_TILE):
@@ -405,6 +551,7 @@ class TopModel:
                     tile = self._make_tile(tile_index, "early end")
                     if tile is not None:
                         self._issue(tile, None)
+        self._ev_symbol_end(cycle, early, self.tiles[issued_before:])
         if self.symbol["index"] == spec.SYMBOLS_PER_SLOT - 1:
             self.active_sym13_done = True
         self.symbol = None
@@ -422,7 +569,7 @@ class TopModel:
                 return
             self.ingest = "idle"
         if self.ingest == "symbol" and beat.symbol != self.symbol["index"]:
-            self._end_symbol(early=True)
+            self._end_symbol(early=True, cycle=_offered_cycle(beat))
             self.ingest = "idle"
         if self.ingest == "idle":
             if not self._start_symbol(beat):
@@ -438,16 +585,18 @@ class TopModel:
                 self._issue(tile, beat.cycle)
             symbol["tiles"].pop(tile_index, None)
         if symbol["count"] == spec.SLV_NUM_SC:
-            self._end_symbol(early=False)
+            self._end_symbol(early=False, cycle=beat.cycle)
             if beat.last:
                 self.ingest = "idle"
             else:
                 self.counters["TLAST_MISSING"] += 1
+                self._ev_condition(beat.cycle, spec.SLV_LOG_TLAST_MISSING, slot=symbol["slot"],
+                                   symbol=symbol["index"])
                 self.ingest = "drop_index"
                 self.drop_index = beat.symbol
             self._eager_commit(beat.cycle)
         elif beat.last:
-            self._end_symbol(early=True)
+            self._end_symbol(early=True, cycle=beat.cycle)
             self.ingest = "idle"
             self._eager_commit(beat.cycle)
 
@@ -473,6 +622,7 @@ class TopModel:
         ready_cycle = resets[0][2] if resets else 0
         for cycle, _order, kind, payload in events:
             if kind == "reset":
+                self._ev_cut(cycle)
                 self._reset_state(self.epoch + 1)
                 ready_cycle = payload
                 continue
@@ -625,3 +775,294 @@ def check_stream_invariants(observed, resets=()):
             errors.append(f"beat {position}: TUSER {fields} changed inside a packet that began with {packet_user}")
         packet_user = None if beat.last else fields
     return errors
+
+
+# deadline checks and event log, log side
+
+EVENT_COUNTERS = {"LATE_INPUT": spec.SLV_CNT_LATE_INPUT, "LATE_OUTPUT": spec.SLV_CNT_LATE_OUTPUT,
+                  "EVLOG_LOST": spec.SLV_CNT_EVLOG_LOST}
+KIND_COUNTER = {spec.SLV_LOG_LATE_INPUT: "LATE_INPUT", spec.SLV_LOG_LATE_OUTPUT: "LATE_OUTPUT"}
+KIND_IRQ = {spec.SLV_LOG_LATE_INPUT: spec.SLV_IRQ_LATE_INPUT, spec.SLV_LOG_LATE_OUTPUT: spec.SLV_IRQ_LATE_OUTPUT,
+            spec.SLV_LOG_SLOT_SKIPPED: spec.SLV_IRQ_SLOT_SKIPPED, spec.SLV_LOG_LATE_CHAN: spec.SLV_IRQ_LATE_CHAN,
+            spec.SLV_LOG_TLAST_MISSING: spec.SLV_IRQ_FRAMING, spec.SLV_LOG_EARLY_END: spec.SLV_IRQ_FRAMING,
+            spec.SLV_LOG_SYM_SEQ: spec.SLV_IRQ_FRAMING}
+MODELLED_IRQ = sorted(set(KIND_IRQ.values()) | {spec.SLV_IRQ_EVLOG_LOST})
+EVLOG_DATA = [spec.SLV_REG_EVLOG_DATA0, spec.SLV_REG_EVLOG_DATA1, spec.SLV_REG_EVLOG_DATA2, spec.SLV_REG_EVLOG_DATA3]
+
+# a counter or interrupt bit may follow its condition by a few cycles, so reads
+# and clears this close behind one are undecided
+EVENT_SETTLE = 16
+
+
+def evlog_latency():
+    """SLV_EVLOG_LAT from the include files, None while no include defines it."""
+    if "SLV_EVLOG_LAT" in spec.INC:
+        return spec.INC["SLV_EVLOG_LAT"]
+    names = sorted(path.name for path in spec.INCLUDE_DIR.glob("*.vh"))
+    return spec.read_includes(names).get("SLV_EVLOG_LAT")
+
+
+def matched_beats(expected, observed, resets=()):
+    """(prediction, observed beat) pairs, epoch by epoch, paired in order as compare() pairs them."""
+    pairs = []
+    epochs = max([_epoch_of(b.cycle, resets) for b in observed] + [e.tile.epoch for e in expected] + [0]) + 1
+    for epoch in range(epochs):
+        want = [e for e in expected if e.tile.epoch == epoch]
+        got = [b for b in observed if _epoch_of(b.cycle, resets) == epoch]
+        pairs += list(zip(want, got))
+    return pairs
+
+
+def _merge(old, data, strb):
+    mask = sum(0xFF << (8 * b) for b in range(4) if (strb >> b) & 1)
+    return (old & ~mask) | (data & mask)
+
+
+class _Settling:
+    """A counter or status bit whose update follows its condition by an unknown few cycles."""
+
+    def __init__(self):
+        self.value = 0
+        self.until = None
+
+    def bump(self, cycle, amount=1, settle=EVENT_SETTLE, width=32):
+        if self.value is not None:
+            self.value = (self.value + amount) & ((1 << width) - 1) if amount else 1
+        self.until = cycle + settle if self.until is None else max(self.until, cycle + settle)
+
+    def clear(self, cycle):
+        self.value = None if self.until is not None and cycle <= self.until else 0
+
+    def read(self, cycle):
+        if self.until is not None and cycle <= self.until:
+            return None
+        return self.value
+
+
+class EventLogModel:
+    """Event records, log contents, counters 8 to 10 and interrupt bits as the documents define them.
+
+    build() takes the conditions TopModel collected, adds the late outputs from
+    the observed LLR handshakes and the late inputs of cause 1 from the strobes
+    and symbol spans, and stamps each record with time_count of its cycle.
+    replay() runs the log against the APB log: a record enters the log at the
+    edge SLV_EVLOG_LAT cycles after its condition, after the removal by an
+    EVLOG_DATA3 read completing at that edge, and every read of an event
+    register gets its expected value. A read is undecided (expected None) when
+    the documents leave its value open, and check_apb() reports it as an error.
+    """
+
+    def __init__(self, model, time_at, latency=None, settle=EVENT_SETTLE):
+        self.model = model
+        self.time_at = time_at
+        self.latency = evlog_latency() if latency is None else latency
+        self.settle = settle
+        self.records = []
+        self.undecided = []
+        self.erased_issue = {}
+        self.reads = []
+        self.meetings = []
+        self.log = []
+        self.lost = False
+        self.counters = {}
+        self.irq = {}
+
+    # records
+    def build(self, expected, observed, strobes, resets=(), sink_always_ready=False):
+        pairs = matched_beats(expected, observed, resets)
+        if sink_always_ready:
+            for prediction, beat in pairs:
+                tile = prediction.tile
+                if tile.issue_cycle is None and prediction.index == tile.beats() - 1:
+                    self.erased_issue[id(tile)] = beat.cycle - spec.TILE_LATENCY
+        records = list(self.model.conditions)
+        records += self._late_outputs(pairs)
+        records += self._late_inputs_at_strobes(strobes, resets)
+        for record in records:
+            record.time = self.time_at(record.cycle)
+        records.sort(key=lambda record: (record.cycle, record.kind))
+        self.records = records
+        return records
+
+    def _issue_of(self, tile):
+        if tile.issue_cycle is not None:
+            return tile.issue_cycle
+        return self.erased_issue.get(id(tile))
+
+    def _late_outputs(self, pairs):
+        records = []
+        for prediction, beat in pairs:
+            tile = prediction.tile
+            if not prediction.last or tile.symbol >= STROBED_SYMBOLS or tile.strobe_cycle is None:
+                continue
+            if ((beat.cycle - tile.strobe_cycle) & CYCLE_MASK) > tile.entry.deadline:
+                records.append(EventRecord(beat.cycle, spec.SLV_LOG_LATE_OUTPUT, alloc=tile.alloc, symbol=tile.symbol,
+                                           slot=tile.slot, rnti=tile.entry.rnti, epoch=tile.epoch))
+        return records
+
+    def _late_inputs_at_strobes(self, strobes, resets):
+        records = []
+        for strobe in strobes:
+            cycle = strobe.cycle
+            epoch = _epoch_of(cycle, resets)
+            if epoch and cycle < resets[epoch][2]:
+                continue
+            for span in self.model.spans:
+                if span.epoch != epoch or span.symbol >= STROBED_SYMBOLS or cycle <= span.start:
+                    continue
+                if span.end is None or cycle <= span.end:
+                    late = True
+                else:
+                    last = span.erased_end(self._issue_of)
+                    if last is not None:
+                        late = cycle <= last
+                    elif span.bound is None or cycle <= span.bound:
+                        self.undecided.append(f"strobe in cycle {cycle} while the erased tiles of symbol "
+                                              f"{span.symbol} (early end in cycle {span.end}) may still be issued")
+                        continue
+                    else:
+                        late = False
+                if late:
+                    records.append(EventRecord(cycle, spec.SLV_LOG_LATE_INPUT, cause=1, symbol=span.symbol,
+                                               slot=span.slot, epoch=epoch))
+        return records
+
+    # log, counters and interrupt status over the APB log
+    def _reset_registers(self):
+        self.log = []
+        self.lost = False
+        self.counters = {name: _Settling() for name in EVENT_COUNTERS}
+        self.irq = {bit: _Settling() for bit in MODELLED_IRQ}
+        self.irq_mask = 0
+        self.in_deadline = spec.SLV_IN_DEADLINE_RESET
+
+    def replay(self, apb_log, resets=()):
+        if self.latency is None:
+            raise RuntimeError("SLV_EVLOG_LAT is not defined in the include files, the event log cannot be checked")
+        timeline = {}
+
+        def at(cycle, order, kind, payload):
+            timeline.setdefault(cycle, []).append((order, kind, payload))
+
+        for transfer in apb_log:
+            at(transfer.cycle, 0, "apb", transfer)
+        for record in self.records:
+            at(record.cycle, 1, "condition", record)
+            at(record.cycle + self.latency, 2, "add", record)
+        for low, _release, _ready in resets[1:]:
+            at(low, 3, "reset", None)
+        self._reset_registers()
+        epoch = 0
+        for cycle in sorted(timeline):
+            items = sorted(timeline[cycle], key=lambda item: item[0])
+            arriving = []
+            for _order, kind, payload in items:
+                if kind == "apb":
+                    self._access(payload)
+                elif kind == "condition" and payload.epoch == epoch:
+                    if payload.kind in KIND_COUNTER:
+                        self.counters[KIND_COUNTER[payload.kind]].bump(cycle, settle=self.settle)
+                    self.irq[KIND_IRQ[payload.kind]].bump(cycle, amount=0, settle=self.settle)
+                elif kind == "add" and payload.epoch == epoch:
+                    arriving.append(payload)
+                elif kind == "reset":
+                    epoch += 1
+                    self._reset_registers()
+            if arriving:
+                self._arrive(cycle, arriving)
+        return self.reads
+
+    def _arrive(self, cycle, arriving):
+        level_before = len(self.log)
+        removed = getattr(self, "_removed_at", None) == cycle
+        for record in sorted(arriving, key=lambda record: record.kind):
+            if len(self.log) < spec.SLV_LOG_DEPTH:
+                self.log.append(record)
+                record.logged = True
+            else:
+                record.logged = False
+                self.lost = True
+                self.counters["EVLOG_LOST"].bump(cycle, settle=self.settle)
+                self.irq[spec.SLV_IRQ_EVLOG_LOST].bump(cycle, amount=0, settle=self.settle)
+        if removed:
+            self.meetings.append((cycle, level_before + 1, len(arriving), len(self.log)))
+
+    def _access(self, transfer):
+        addr, cycle = transfer.addr, transfer.cycle
+        expected, mask, note = None, 0xFFFFFFFF, None
+        if transfer.write:
+            if transfer.slverr:
+                return
+            if addr == spec.SLV_REG_EVLOG_STATUS and (transfer.strb >> 1) & 1 and (transfer.data >> spec.SLV_ELS_LOST) & 1:
+                self.lost = False
+            elif addr == spec.SLV_REG_IN_DEADLINE:
+                self.in_deadline = _merge(self.in_deadline, transfer.data, transfer.strb) & 0xFFFF
+            elif addr == spec.SLV_REG_IRQ_MASK:
+                self.irq_mask = _merge(self.irq_mask, transfer.data, transfer.strb) & ((1 << spec.SLV_NUM_IRQ) - 1)
+            elif addr == spec.SLV_REG_IRQ_STATUS:
+                for bit, state in self.irq.items():
+                    if (transfer.data >> bit) & 1 and (transfer.strb >> (bit // 8)) & 1:
+                        state.clear(cycle)
+            elif addr == spec.SLV_REG_CNT_CLEAR:
+                for name, index in EVENT_COUNTERS.items():
+                    if (transfer.data >> index) & 1 and (transfer.strb >> (index // 8)) & 1:
+                        self.counters[name].clear(cycle)
+            return
+        if addr == spec.SLV_REG_EVLOG_STATUS:
+            expected = len(self.log) << spec.SLV_ELS_LEVEL_LSB | int(self.lost) << spec.SLV_ELS_LOST
+            note = "EVLOG_STATUS"
+        elif addr in EVLOG_DATA:
+            word = EVLOG_DATA.index(addr)
+            expected = self.log[0].words()[word] if self.log else 0
+            note = f"EVLOG_DATA{word}" + (f" of {self.log[0]}" if self.log else " of an empty log")
+            if word == 3 and self.log:
+                self.log.pop(0)
+                self._removed_at = cycle
+        elif addr == spec.SLV_REG_IN_DEADLINE:
+            expected, note = self.in_deadline, "IN_DEADLINE"
+        elif addr == spec.SLV_REG_IRQ_STATUS:
+            expected, mask, note = 0, 0, "IRQ_STATUS, bits of the logged kinds"
+            for bit, state in self.irq.items():
+                value = state.read(cycle)
+                if value is None:
+                    expected, note = None, f"IRQ_STATUS bit {bit} undecided"
+                    break
+                expected |= value << bit
+                mask |= 1 << bit
+        else:
+            for name, index in EVENT_COUNTERS.items():
+                if addr == spec.SLV_REG_CNT_BASE + 4 * index:
+                    expected, note = self.counters[name].read(cycle), f"counter {name}"
+                    if expected is None:
+                        note += " undecided"
+            if note is None:
+                return
+        self.reads.append((transfer, expected, mask, note))
+
+    def check_apb(self):
+        """Every event register read against its expected value; undecided reads are errors too."""
+        errors = []
+        for transfer, expected, mask, note in self.reads:
+            where = f"read of 0x{transfer.addr:03x} in cycle {transfer.cycle} ({note})"
+            if transfer.slverr:
+                errors.append(f"{where}: PSLVERR")
+            elif expected is None:
+                errors.append(f"{where}: the documents leave this value open, the test must read later")
+            elif (transfer.data ^ expected) & mask:
+                errors.append(f"{where}: 0x{transfer.data:08x}, expected 0x{expected:08x} under mask 0x{mask:08x}")
+        errors += [f"undecided: {text}" for text in self.undecided]
+        return errors
+
+    def final_counters(self):
+        return {name: state.value for name, state in self.counters.items()}
+
+    def irq_line(self):
+        """Expected irq after the last replayed edge, None where it depends on a bit not modelled or undecided."""
+        if self.irq_mask & ~sum(1 << bit for bit in MODELLED_IRQ):
+            return None
+        status = 0
+        for bit, state in self.irq.items():
+            if state.value is None:
+                return None
+            status |= state.value << bit
+        return int(bool(status & self.irq_mask))

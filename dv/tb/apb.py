@@ -13,6 +13,14 @@ REGISTERS = {
     "IRQ_STATUS": spec.SLV_REG_IRQ_STATUS,
     "IRQ_MASK": spec.SLV_REG_IRQ_MASK,
     "CNT_CLEAR": spec.SLV_REG_CNT_CLEAR,
+    "IN_DEADLINE": spec.SLV_REG_IN_DEADLINE,
+    "EVLOG_STATUS": spec.SLV_REG_EVLOG_STATUS,
+}
+
+EVENT_COUNTERS = {
+    "LATE_INPUT": spec.SLV_CNT_LATE_INPUT,
+    "LATE_OUTPUT": spec.SLV_CNT_LATE_OUTPUT,
+    "EVLOG_LOST": spec.SLV_CNT_EVLOG_LOST,
 }
 
 COUNTERS = {
@@ -112,6 +120,16 @@ class ApbDriver:
     async def read(self, addr):
         return await self.transfer(False, addr)
 
+    async def transfer_at(self, cycle, write, addr, data=0, strb=0xF):
+        """A transfer whose access cycle is exactly `cycle`; the bus must be free three cycles before."""
+        if self.clock.cycle() > cycle - 3:
+            raise RuntimeError(f"APB access wanted in cycle {cycle}, too late to start in cycle {self.clock.cycle()}")
+        await self.clock.wait_cycle(cycle - 3)
+        result = await self.transfer(write, addr, data, strb)
+        if result.cycle != cycle:
+            raise RuntimeError(f"APB access completed in cycle {result.cycle}, wanted {cycle}")
+        return result
+
     async def write_reg(self, name, value):
         return await self.write(REGISTERS[name], value)
 
@@ -129,6 +147,12 @@ class ApbDriver:
         await self.write_reg("ALLOC_COUNT", len(allocs) if count is None else count)
         if arm:
             await self.write_reg("ARM", 1)
+
+    async def read_event_counters(self):
+        values = {}
+        for name, index in EVENT_COUNTERS.items():
+            values[name] = (await self.read(spec.SLV_REG_CNT_BASE + 4 * index)).data
+        return values
 
     async def read_counters(self):
         values = {}

@@ -50,7 +50,8 @@ class LlrSink:
     """LDPC decoder model on m_llr with configurable backpressure and AXI4-Stream checks.
 
     pacing decides TREADY per cycle (always ready, random p-ready, or a pattern
-    such as long stalls). Every beat is logged in `beats`. Protocol faults are
+    such as long stalls). gate, when set, is asked as well with the cycle and
+    the beat left waiting on the port (None if none waits). Every beat is logged in `beats`. Protocol faults are
     collected in `errors`: TVALID before the ports are ready, and TDATA, TKEEP,
     TLAST, TUSER or TVALID changing while a beat waits for TREADY.
     """
@@ -62,6 +63,7 @@ class LlrSink:
         self.beats = []
         self.errors = []
         self.stall_cycles = 0
+        self.gate = None
 
     def start(self):
         self.dut.m_llr_tready.value = 0
@@ -107,4 +109,6 @@ class LlrSink:
                     self._error(f"TVALID dropped without a handshake in cycle {cycle}")
                 waiting = None
             ready = self.pacing(cycle + 1)
+            if self.gate is not None:
+                ready = ready and self.gate(cycle + 1, waiting)
             self.dut.m_llr_tready.value = int(ready)

@@ -31,6 +31,7 @@ class RadioTimer:
         self.symbol_period = symbol_period
         self.time_base = time_base
         self.strobes = []
+        self.time_jumps = []
         self._pending = None
         self._periodic = None
         self._scheduled = {}
@@ -72,7 +73,16 @@ class RadioTimer:
         return self.strobes[-1].cycle
 
     def time_at(self, cycle):
-        return (self.time_base + cycle) & ((1 << 64) - 1)
+        base, start = self.time_base, 0
+        for jump_cycle, value in self.time_jumps:
+            if jump_cycle <= cycle:
+                base, start = value, jump_cycle
+        return (base + cycle - start) & ((1 << 64) - 1)
+
+    def jump_time(self, cycle, value):
+        """From `cycle` on, which must lie at least one cycle ahead, time_count counts on from `value`."""
+        self.time_jumps.append((cycle, value))
+        self.time_jumps.sort()
 
     def next_strobe_cycle(self):
         """Cycle of the next periodic strobe, or None."""

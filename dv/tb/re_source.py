@@ -20,6 +20,7 @@ class ReBeat:
     last: bool = False
     subcarrier: int = -1
     cycle: int = None
+    offered: int = None
 
     def user_word(self):
         return self.symbol

@@ -3,7 +3,7 @@ import pickle
 
 import cocotb
 
-from model.top_model import TopModel, check_stream_invariants, compare
+from model.top_model import EventLogModel, TopModel, check_stream_invariants, compare
 
 
 class Scoreboard:
@@ -36,7 +36,8 @@ class Scoreboard:
     def predict(self):
         env = self.env
         self.model = TopModel(llr_values=self.llr_values)
-        return self.model.run(env.apb.log, env.timer.strobes, env.re.accepted, env.ch.accepted, env.resets)
+        self.expected = self.model.run(env.apb.log, env.timer.strobes, env.re.accepted, env.ch.accepted, env.resets)
+        return self.expected
 
     def check(self, check_timing=False, counters=None, extra_errors=()):
         env = self.env
@@ -65,3 +66,31 @@ class Scoreboard:
             self.save("scoreboard_logs.pkl")
         assert not errors, f"{len(errors)} disagreements, first: {errors[0]}"
         return self.comparison
+
+    def check_events(self, sink_always_ready=False, latency=None):
+        """Event records and every read of an event register against the event log model.
+
+        Runs the model first if check() has not. sink_always_ready lets the model
+        take the issue of erased tiles from their last beats. Raises
+        AssertionError on any disagreement or undecided read, and returns the
+        EventLogModel for the test's own checks.
+        """
+        env = self.env
+        if self.model is None:
+            self.predict()
+        events = EventLogModel(self.model, env.timer.time_at, latency)
+        events.build(self.expected, env.sink.beats, env.timer.strobes, env.resets, sink_always_ready)
+        events.replay(env.apb.log, env.resets)
+        errors = events.check_apb()
+        cocotb.log.info("event model: %d records (SLV_EVLOG_LAT %s), %d lost, %d event register reads checked, "
+                        "reads meeting an arrival %s", len(events.records), events.latency,
+                        sum(not getattr(r, "logged", True) for r in events.records), len(events.reads),
+                        events.meetings)
+        for record in events.records[:40]:
+            cocotb.log.info("model record: %s%s", record, "" if getattr(record, "logged", True) else " (lost)")
+        for text in errors[:30]:
+            cocotb.log.error("%s", text)
+        if errors:
+            self.save("scoreboard_logs.pkl")
+        assert not errors, f"{len(errors)} event disagreements, first: {errors[0]}"
+        return events

@@ -83,5 +83,6 @@ class StreamSource:
                 self.current = None
             if self.current is None and self.queue and self.pacing(cycle + 1):
                 self.current = self.queue.pop(0)
+                self.current.offered = cycle + 1
                 self._present(self.current)
             self.tvalid.value = int(self.current is not None)

@@ -5,17 +5,23 @@ import numpy as np
 
 from model import float_ref as ref
 from model import spec_constants as spec
+from model.top_model import EventLogModel, TopModel, compare
 from tb import SlvEnv
+from tb.events import EventLogReader
 from tb.runner import run_top
 import test_accept_bench as bench
 
 SEED_FULL_BAND = 4401
 SEED_SINK_80 = 4402
 SEED_FOUR_SYMBOLS = 4403
+SEED_TIGHT_DEADLINES = 4404
 SINK_READY_SHARE = 0.8
 HIGH_SNR_DB = 30
 SYMBOLS = 4
 ISSUE_MARGIN = spec.FULL_BAND_CYCLES - spec.SLV_NUM_TILE * spec.SLV_LANE_PERIOD // spec.SLV_NUM_LANE
+# deadlines of the second run, cut into the margins of the first (94 to 107 cycles),
+# so that some last beats are late, some on time and some exactly on the deadline
+TIGHT_DEADLINE_CUT = 103
 
 
 def deadline(alloc):
@@ -63,8 +69,8 @@ async def full_band_single_symbol(dut):
     assert cycles <= spec.FULL_BAND_CYCLES, f"full band took {cycles} cycles"
 
 
-@cocotb.test()
-async def four_symbols_sink_80_percent(dut):
+async def four_symbol_run(dut, deadline_cut=0):
+    """The four-symbol run with the 80%-ready sink; returns the environment, tiles and per-tile margins."""
     env, monitor = bench.new_env(dut, sink_pacing=SlvEnv.random_pacing(SINK_READY_SHARE, SEED_SINK_80))
     await bench.start(env, monitor)
     rng = np.random.default_rng(SEED_FOUR_SYMBOLS)
@@ -72,7 +78,7 @@ async def four_symbols_sink_80_percent(dut):
     allocs = bench.stripe_allocs(widths, [(4, spec.SLV_MOD_QAM256)] * len(widths), sym_count=SYMBOLS,
                                  scale=2 * bench.SCALE_ONE)
     for alloc in allocs:
-        alloc.deadline = deadline(alloc)
+        alloc.deadline = deadline(alloc) - deadline_cut
     traffic = bench.SlotTraffic(0, allocs, [full_band_nvar()] * len(allocs), rng)
     symbols = [traffic.symbol(symbol) for symbol in range(SYMBOLS)]
     tiles = bench.number([tile for _, symbol_tiles in symbols for tile in symbol_tiles])
@@ -89,23 +95,73 @@ async def four_symbols_sink_80_percent(dut):
     if extra:
         errors.append(f"{extra} LLR beats beyond the expected tiles")
     strobe_cycle = [s.cycle for s in env.timer.strobes]
-    worst_margin = None
-    missed = []
+    margins = []
     for tile in tiles:
         if not tile.last or len(tile.beats) < tile.beat_count:
             continue
         finish = tile.beats[-1].cycle - strobe_cycle[tile.symbol]
-        margin = tile.alloc.deadline - finish
-        worst_margin = margin if worst_margin is None else min(worst_margin, margin)
-        if margin < 0:
-            missed.append(f"symbol {tile.symbol} alloc {tile.alloc_index}: done {finish}, deadline {tile.alloc.deadline}")
+        margins.append((tile, tile.alloc.deadline - finish))
+    bench.fail_on(errors, monitor, env)
+    return env, tiles, margins
+
+
+@cocotb.test()
+async def four_symbols_sink_80_percent(dut):
+    env, tiles, margins = await four_symbol_run(dut)
+    worst_margin = min((margin for _, margin in margins), default=None)
+    missed = [f"symbol {tile.symbol} alloc {tile.alloc_index}: {-margin} cycles late" for tile, margin in margins
+              if margin < 0]
+    late_count = (await env.apb.read(spec.SLV_REG_CNT_BASE + 4 * spec.SLV_CNT_LATE_OUTPUT)).data
+    records = await EventLogReader(env.apb).drain()
     bench.figure("four_symbol_sink_ready_share", f"{SINK_READY_SHARE}")
     bench.figure("four_symbol_deadline_margin_min", worst_margin, ">= 0")
+    bench.figure("four_symbol_deadline_margins", sorted(margin for _, margin in margins))
     bench.figure("four_symbol_sink_stall_cycles", env.sink.stall_cycles)
-    bench.fail_on(errors, monitor, env)
+    bench.figure("four_symbol_late_output_count", late_count, "0")
+    bench.figure("four_symbol_event_records", len(records), "0")
+    for record in records:
+        cocotb.log.error("unexpected record: %s", record)
     assert worst_margin is not None, "no allocation finished"
     assert not missed, "; ".join(missed)
+    assert late_count == 0, f"counter LATE_OUTPUT reads {late_count}"
+    assert not records, f"{len(records)} records in the event log, first {records[0]}"
 
+
+@cocotb.test()
+async def four_symbols_tight_deadlines(dut):
+    env, tiles, margins = await four_symbol_run(dut, TIGHT_DEADLINE_CUT)
+    late_count = (await env.apb.read(spec.SLV_REG_CNT_BASE + 4 * spec.SLV_CNT_LATE_OUTPUT)).data
+    drained = await EventLogReader(env.apb).drain()
+
+    # the model's records from the run's own handshakes
+    model = TopModel(llr_values=False)
+    expected = model.run(env.apb.log, env.timer.strobes, env.re.accepted, env.ch.accepted, env.resets)
+    comparison = compare(expected, env.sink.beats, env.resets)
+    events = EventLogModel(model, env.timer.time_at)
+    events.build(expected, env.sink.beats, env.timer.strobes, env.resets)
+    events.replay(env.apb.log, env.resets)
+    errors = comparison.errors + events.check_apb()
+    predicted = [r for r in events.records if getattr(r, "logged", False)]
+    by_margin = [(tile.symbol, tile.alloc_index) for tile, margin in margins if margin < 0]
+
+    def fields(records):
+        return [(r.kind, r.cause, r.alloc, r.symbol, r.slot, r.rnti, r.time) for r in records]
+
+    bench.figure("tight_deadline_cut", TIGHT_DEADLINE_CUT)
+    bench.figure("tight_deadline_margins", sorted(margin for _, margin in margins))
+    bench.figure("tight_deadline_late_beats_model", len(predicted))
+    bench.figure("tight_deadline_records_design", len(drained))
+    bench.figure("tight_deadline_late_output_count", late_count)
+    for record in drained:
+        cocotb.log.info("design record: %s", record)
+    for text in errors[:20]:
+        cocotb.log.error("%s", text)
+    assert predicted, "the cut deadlines made no beat late, the run checks nothing"
+    assert len(predicted) < len(margins), "every beat is late, the on-time side is not checked"
+    assert [(r.symbol, r.alloc) for r in predicted] == by_margin, "model and margins disagree on the late beats"
+    assert fields(drained) == fields(predicted), f"design log {fields(drained)}, model {fields(predicted)}"
+    assert late_count == len(predicted)
+    assert not errors, f"{len(errors)} disagreements, first: {errors[0]}"
 
 
 def test_full_band_single_symbol():
@@ -114,3 +170,7 @@ def test_full_band_single_symbol():
 
 def test_four_symbols_sink_80_percent():
     run_top("test_accept_fullband", Path(__file__).parent, "four_symbols_sink_80_percent", SEED_SINK_80)
+
+
+def test_four_symbols_tight_deadlines():
+    run_top("test_accept_fullband", Path(__file__).parent, "four_symbols_tight_deadlines", SEED_TIGHT_DEADLINES)

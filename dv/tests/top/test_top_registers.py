@@ -11,8 +11,11 @@ from tb.runner import run_top
 
 SEED_REGISTERS = 5101
 SEED_SHADOW_PATTERN = 5102
+SEED_EVENT_REGISTERS = 5103
 
-UNMAPPED = [0x020, 0x03C, 0x060, 0x0FC, 0x400, 0x800, 0xFFC]
+UNMAPPED = [0x070, 0x07C, 0x080, 0x0FC, 0x800, 0xFFC]
+HOLES = [0x070, 0x074, 0x078, 0x07C, 0x080, 0x0A0, 0x0F0, 0x0FC, 0x800, 0x804, 0xA00, 0xC3C, 0xFF0, 0xFFC]
+EVENT_COUNTER_RANGE = range(spec.SLV_CNT_LATE_INPUT, spec.SLV_NUM_CNT)
 TABLE_WORDS = spec.SLV_NUM_ALLOC * spec.SLV_DW_PER_ENTRY
 
 
@@ -148,9 +151,93 @@ async def registers_access_on_ready_edge(dut):
     assert read.data == 7 and not read.slverr
 
 
+@cocotb.test()
+async def registers_event_map(dut):
+    env = SlvEnv(dut)
+    await env.start()
+    errors = []
+
+    def expect(result, data=None, slverr=False, what=""):
+        if result.slverr != slverr:
+            errors.append(f"{what} 0x{result.addr:03x}: PSLVERR {int(result.slverr)}, expected {int(slverr)}")
+        if data is not None and not result.write and result.data != data:
+            errors.append(f"{what} 0x{result.addr:03x}: read 0x{result.data:08x}, expected 0x{data:08x}")
+
+    # reset values
+    expect(await env.apb.read(spec.SLV_REG_IN_DEADLINE), spec.SLV_IN_DEADLINE_RESET, what="IN_DEADLINE after reset")
+    expect(await env.apb.read(spec.SLV_REG_EVLOG_STATUS), 0, what="EVLOG_STATUS after reset")
+    for word in range(4):
+        expect(await env.apb.read(spec.SLV_REG_EVLOG_DATA0 + 4 * word), 0, what=f"EVLOG_DATA{word} when empty")
+    for index in EVENT_COUNTER_RANGE:
+        expect(await env.apb.read(spec.SLV_REG_CNT_BASE + 4 * index), 0, what=f"counter {index} after reset")
+
+    # IN_DEADLINE is 16 bits wide and follows the byte strobes
+    expect(await env.apb.write(spec.SLV_REG_IN_DEADLINE, 0x1234_5678), what="IN_DEADLINE write")
+    expect(await env.apb.read(spec.SLV_REG_IN_DEADLINE), 0x5678, what="IN_DEADLINE upper bits")
+    expect(await env.apb.write(spec.SLV_REG_IN_DEADLINE, 0x0000_AB00, strb=0b0010), what="IN_DEADLINE lane 1")
+    expect(await env.apb.read(spec.SLV_REG_IN_DEADLINE), 0xAB78, what="IN_DEADLINE after lane 1")
+    expect(await env.apb.write(spec.SLV_REG_IN_DEADLINE, 0xFFFF_00CD, strb=0b1101), what="IN_DEADLINE lanes 0, 2, 3")
+    expect(await env.apb.read(spec.SLV_REG_IN_DEADLINE), 0xABCD, what="IN_DEADLINE after lanes 0, 2, 3")
+    expect(await env.apb.write(spec.SLV_REG_IN_DEADLINE, 0), what="IN_DEADLINE zero")
+    expect(await env.apb.read(spec.SLV_REG_IN_DEADLINE), 0, what="IN_DEADLINE zero")
+
+    # EVLOG_STATUS takes writes without error and changes nothing while no record was lost
+    expect(await env.apb.write(spec.SLV_REG_EVLOG_STATUS, 0xFFFF_FFFF), what="EVLOG_STATUS write")
+    expect(await env.apb.read(spec.SLV_REG_EVLOG_STATUS), 0, what="EVLOG_STATUS after write")
+
+    # the records and counters are read-only, and a refused write removes nothing
+    for word in range(4):
+        expect(await env.apb.write(spec.SLV_REG_EVLOG_DATA0 + 4 * word, 0xFFFF_FFFF), slverr=True,
+               what=f"write to EVLOG_DATA{word}")
+    for index in EVENT_COUNTER_RANGE:
+        expect(await env.apb.write(spec.SLV_REG_CNT_BASE + 4 * index, 0xFFFF_FFFF), slverr=True,
+               what=f"write to counter {index}")
+        expect(await env.apb.read(spec.SLV_REG_CNT_BASE + 4 * index), 0, what=f"counter {index} after write")
+    expect(await env.apb.write(spec.SLV_REG_CNT_CLEAR, 0xF00, strb=0b0010), what="CNT_CLEAR of counters 8 to 11")
+
+    # IRQ bits 6 to 8 in mask and status
+    event_bits = sum(1 << bit for bit in (spec.SLV_IRQ_LATE_INPUT, spec.SLV_IRQ_LATE_OUTPUT, spec.SLV_IRQ_EVLOG_LOST))
+    expect(await env.apb.write(spec.SLV_REG_IRQ_MASK, event_bits), what="IRQ_MASK bits 6 to 8")
+    expect(await env.apb.read(spec.SLV_REG_IRQ_MASK), event_bits, what="IRQ_MASK read back")
+    expect(await env.apb.write(spec.SLV_REG_IRQ_MASK, 0xFFFF_FFFF, strb=0b0001), what="IRQ_MASK lane 0")
+    expect(await env.apb.read(spec.SLV_REG_IRQ_MASK), 0xFF | event_bits, what="IRQ_MASK after lane 0")
+    expect(await env.apb.write(spec.SLV_REG_IRQ_STATUS, 0xFFFF_FFFF), what="IRQ_STATUS clear")
+    expect(await env.apb.read(spec.SLV_REG_IRQ_STATUS), 0, what="IRQ_STATUS with nothing set")
+    irq = int(dut.irq.value)
+
+    # holes of the new map, misaligned addresses, and nothing changed by them
+    expect(await env.apb.write(spec.SLV_REG_IN_DEADLINE, 0x0321), what="IN_DEADLINE")
+    for addr in HOLES:
+        expect(await env.apb.read(addr), slverr=True, what="hole read")
+        expect(await env.apb.write(addr, 0xFFFF_FFFF), slverr=True, what="hole write")
+    for addr in (spec.SLV_REG_IN_DEADLINE + 1, spec.SLV_REG_EVLOG_STATUS + 2, spec.SLV_REG_EVLOG_DATA0 + 3,
+                 spec.SLV_REG_CNT_BASE + 4 * spec.SLV_CNT_LATE_OUTPUT + 1):
+        expect(await env.apb.read(addr), slverr=True, what="misaligned read")
+        expect(await env.apb.write(addr, 0), slverr=True, what="misaligned write")
+    expect(await env.apb.read(spec.SLV_REG_IN_DEADLINE), 0x0321, what="IN_DEADLINE after refused accesses")
+    expect(await env.apb.read(spec.SLV_REG_EVLOG_STATUS), 0, what="EVLOG_STATUS after refused accesses")
+    expect(await env.apb.read(spec.SLV_REG_IRQ_MASK), 0xFF | event_bits, what="IRQ_MASK after refused accesses")
+
+    # a reset puts IN_DEADLINE back
+    await env.reset()
+    expect(await env.apb.read(spec.SLV_REG_IN_DEADLINE), spec.SLV_IN_DEADLINE_RESET, what="IN_DEADLINE after reset")
+    expect(await env.apb.read(spec.SLV_REG_IRQ_MASK), 0, what="IRQ_MASK after reset")
+
+    cocotb.log.info("measured: %d APB transfers, irq %d with nothing set, %d disagreements", len(env.apb.log), irq,
+                    len(errors))
+    for text in errors:
+        cocotb.log.error("%s", text)
+    assert irq == 0, "irq with nothing pending"
+    assert not errors, errors[0]
+
+
 def test_registers_first_access_and_map():
     run_top("test_top_registers", Path(__file__).parent, "registers_first_access_and_map", SEED_REGISTERS)
 
 
 def test_registers_access_on_ready_edge():
     run_top("test_top_registers", Path(__file__).parent, "registers_access_on_ready_edge", SEED_REGISTERS)
+
+
+def test_registers_event_map():
+    run_top("test_top_registers", Path(__file__).parent, "registers_event_map", SEED_EVENT_REGISTERS)
