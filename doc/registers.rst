@@ -1,10 +1,11 @@
 The registers are 32-bit words at 12-bit byte addresses on the APB4 port. Every
 access takes exactly the two APB cycles (setup and access) once the ports are
 enabled, because PREADY is held high from then on. Write data is merged by the
-PSTRB byte enables, so a byte lane whose strobe is low keeps its old value. All
-control registers sit in byte lane 0, and a write with ``PSTRB[0]`` low leaves
-them unchanged. PPROT is ignored. Bits that are not listed read as 0 and
-ignore writes.
+PSTRB byte enables, so a byte lane whose strobe is low keeps its old value.
+This holds for every field, including the write-1-to-clear and clear bits, so
+IRQ_STATUS bits 8 and 9, CNT_CLEAR bits 8 to 11 and EVLOG_STATUS bit 8 take
+effect only with ``PSTRB[1]`` set. PPROT is ignored. Bits that are not listed
+read as 0 and ignore writes.
 
 An access to an unmapped address, including every hole in the map below and
 any address with ``PADDR[1:0]`` other than 0, completes with PSLVERR and
@@ -459,7 +460,7 @@ Erased tiles and invalid descriptors are counted but not logged, because there
 can be one per tile or per entry. Records of conditions in one cycle enter the
 log together, in increasing kind order, and records of different cycles enter
 in the order of their cycles. A record is readable by an access whose setup
-cycle follows the cycle of its condition by ``SLV_EVLOG_LAT`` cycles or more.
+cycle follows the cycle of its condition by 3 cycles (``SLV_EVLOG_LAT``) or more.
 
 When the log has room for fewer records than arrive in one cycle, the records
 with the lowest kinds are kept. Each record that does not fit adds 1 to counter

@@ -76,11 +76,12 @@ Units
    * - Host interface
      - ``slv_host``
      - APB4 registers, shadow, pending and active allocation tables, descriptor
-       validation, status, counters, interrupt
+       validation, status, counters, interrupt, event log
    * - Timing controller
      - ``slv_timing``
      - slot and symbol tracking from the strobes, slot numbering, capture and
-       commit of the allocation table, symbol timestamps, channel bank tagging
+       commit of the allocation table, symbol timestamps, cycle count and
+       cycle stamps for the deadline checks, channel bank tagging
    * - RE ingest
      - ``slv_ingest``
      - symbol framing, data RE selection, tile formation, the tile descriptor,
@@ -111,6 +112,10 @@ Units
      - ``slv_output``
      - lane merge, codeword packing, 8-bit quantization, output FIFO, LLR
        stream master
+   * - Quality statistics
+     - ``slv_stats``
+     - per-slot SINR and EVM of every layer from the lanes' tile records,
+       statistics page
 
 RAMs and the reset synchronizer sit behind wrappers (``slv_ram_sp``,
 ``slv_ram_1r1w``, ``slv_sync_reset``). Arrays over 4,096 bits map to the
@@ -308,6 +313,9 @@ run through the lane unchanged and yield no LLRs.
    * - tile
      - 10
      - tile index, 0 to 818
+   * - cycle
+     - 32
+     - the cycle count latched at the symbol's strobe
 
 The field order and positions are those of the descriptor include file.
 
@@ -480,6 +488,42 @@ FIFO holds 128 beats of TDATA in two register-file macros and adds a fixed
 delay when the sink is ready. TUSER, the beat count and the end-of-packet flag
 of each tile wait in a 16-entry side queue in flops.
 
+Quality statistics
+------------------
+
+Each lane measures every tile it detects: the R diagonal, the noise
+reciprocal, and the residual and signal energy of the best path at each real
+level. The quality statistics unit sums these per allocation and original
+layer over a slot, in one of two accumulator sets selected by the slot
+number's parity. A fixed time after the commit that ends a slot, it forms the
+post-detection SINR and the EVM of every layer from the sums and publishes
+them, with the tile and erased-tile counts, as the page described in the
+register map. SINR and EVM use the 22-bit format of the noise reciprocal.
+
+The record, the accumulator widths, the value formats with their rounding,
+and the moment at which a page is formed are specified in the quality
+statistics unit chapter.
+
+Deadlines and the event log
+---------------------------
+
+The timing controller counts cycles of ``clk`` in 32 bits and stamps every
+symbol strobe with the count, next to its timestamp. The ingest checks each
+symbol's first beat against the input deadline and raises a late-input event
+for every strobe that meets a symbol still in progress. The output unit checks
+the beat that carries TLAST against the allocation's deadline, which the tile
+carries with the symbol's cycle stamp. The events do not change the data path,
+so a late symbol is still detected and a late beat is still delivered. The
+rules are given in the register map, sections Deadlines and Event log.
+
+Late inputs, late outputs, skipped slots, late channel packets and the three
+framing errors are also written to the event log in the host interface, a
+queue of 16 records in flops. Each record holds the kind, the fields that name
+the allocation, symbol and slot, and ``time_count`` of the cycle of its
+condition. The sources report their events with fixed delays, and the host
+delays the faster ones and ``time_count``, so that the records of one cycle
+enter together, 3 cycles after their condition.
+
 Error policy
 ------------
 
@@ -489,25 +533,36 @@ Error policy
    * - Condition
      - Action
    * - TLAST missing at subcarrier 3,275
-     - Counted. The symbol ends by count. Further beats with the same index
+     - Counted and logged. The symbol ends by count. Further beats with the same index
        are dropped until TLAST or a new index.
    * - TLAST early, or a new symbol index before subcarrier 3,275
-     - Counted. The symbol ends there. Its remaining allocated tiles are
+     - Counted and logged. The symbol ends there. Its remaining allocated tiles are
        issued as erased tiles, so every packet keeps its length.
    * - Symbol index out of sequence at a symbol's first beat
-     - Counted. The index is taken from TUSER.
+     - Counted and logged. The index is taken from TUSER.
    * - Missing or late channel estimate
      - Erased tile with zero LLRs, flag in TUSER, counted.
    * - Channel packet tagged for the active slot or earlier
-     - Dropped and counted.
+     - Dropped, counted and logged.
    * - Second slot strobe while a commit is pending
-     - Newer table replaces the pending one, counted, write bank retagged.
+     - Newer table replaces the pending one, counted, logged, write bank
+       retagged.
    * - Invalid descriptor at commit
      - Entry not activated, counted, interrupt status bit.
    * - APB access to an unmapped address or a write to a read-only register
      - PSLVERR, no state change.
    * - Output FIFO overflow
      - Cannot happen by the credit rule.
+   * - First RE of a symbol after the input deadline, or a symbol in progress
+       at the next strobe
+     - Late-input event, counted, logged, interrupt status bit. The symbol is
+       detected as usual.
+   * - Last beat of an allocation in a symbol after the allocation's deadline
+     - Late-output event, counted, logged, interrupt status bit. The beat is
+       delivered.
+   * - Event record that does not fit in the event log
+     - Dropped, counted, lost bit and interrupt status bit. The records of the
+       lowest kinds are kept.
 
 Unit chapters
 -------------

@@ -10,6 +10,7 @@ front/slv_chan_nrec_seed.v
 front/slv_chan_store.v
 front/slv_dispatch.v
 front/slv_host.v
+front/slv_host_evlog.v
 front/slv_host_tables.v
 front/slv_ingest.v
 front/slv_nrec.v

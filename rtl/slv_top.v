@@ -43,6 +43,8 @@ module slv_top (
 `include "slv_alloc.vh"
 `include "slv_tile_desc.vh"
 `include "slv_events.vh"
+`include "slv_regs.vh"
+`include "slv_stats.vh"
 
   // reset and port guard
   wire top_rst_n;
@@ -73,6 +75,8 @@ module slv_top (
   wire [SLV_SLOT_W-1:0]   tm_act_slot;
   wire [SLV_NUM_SYM-1:0]  tm_strobe_seen;
   wire [SLV_TIME_W-1:0]   tm_ts;
+  wire [SLV_CYCLE_W-1:0]  tm_cycle;
+  wire [SLV_CYCLE_W-1:0]  tm_cycle_ts;
   wire [SLV_SLOT_W-1:0]   tm_wr_slot;
   wire                    tm_wr_retag;
   wire                    tm_ev_slot_skipped;
@@ -81,6 +85,7 @@ module slv_top (
   wire [SLV_SLOT_W-1:0]   host_slot_value;
   wire [SLV_ATABLE_W-1:0] host_act_table;
   wire [SLV_EV_NUM-1:0]   ev_pulse;
+  wire [SLV_IN_DEADLINE_W-1:0] host_in_deadline;
 
   // ingest, channel store, dispatcher
   wire                    ing_commit_ok;
@@ -94,10 +99,18 @@ module slv_top (
   wire                    ing_ev_early_end;
   wire                    ing_ev_sym_seq;
   wire                    ing_ev_erased;
+  wire [SLV_SYM_W-1:0]    ing_ev_sym;
+  wire [SLV_SLOT_W-1:0]   ing_ev_slot;
+  wire                    ing_ev_late_input;
+  wire                    ing_ev_li_cause;
+  wire [SLV_SYM_W-1:0]    ing_ev_li_sym;
+  wire [SLV_SLOT_W-1:0]   ing_ev_li_slot;
   wire                    cs_tile_valid;
   wire [SLV_NREC_W-1:0]   cs_nrec;
   wire [SLV_H_W-1:0]      cs_h;
   wire                    cs_ev_late_chan;
+  wire [SLV_ALLOC_W-1:0]  cs_ev_alloc;
+  wire [SLV_SLOT_W-1:0]   cs_ev_slot;
   wire                    dsp_can_issue;
   wire                    dsp_cs_rd;
   wire [SLV_TILE_W-1:0]   dsp_cs_tile;
@@ -113,6 +126,24 @@ module slv_top (
   wire                                  out_beat_ret;
   wire                                  out_tile_ret;
 
+  // quality statistics
+  wire [SLV_NUM_LANE-1:0]              lane_st_valid;
+  wire [SLV_NUM_LANE*SLV_ST_REC_W-1:0] lane_st_rec;
+  wire [SLV_ST_WORD_W-1:0]             host_st_rd_word;
+  wire                                 host_st_ack;
+  wire [SLV_APB_DW-1:0]                st_rd_data;
+  wire                                 st_ready;
+  wire                                 st_waiting;
+  wire [SLV_SLOT_W-1:0]                st_front_slot;
+  wire [SLV_ST_SEQ_W-1:0]              st_seq;
+  wire                                 st_ev_publish;
+  wire                                 st_ev_overrun;
+  wire                                  out_ev_late_output;
+  wire [SLV_ALLOC_W-1:0]                out_ev_alloc;
+  wire [SLV_RNTI_W-1:0]                 out_ev_rnti;
+  wire [SLV_SLOT_W-1:0]                 out_ev_slot;
+  wire [SLV_SYM_W-1:0]                  out_ev_sym;
+
   assign ev_pulse[SLV_EV_SLOT_SKIPPED]  = tm_ev_slot_skipped;
   assign ev_pulse[SLV_EV_LATE_CHAN]     = cs_ev_late_chan;
   assign ev_pulse[SLV_EV_TLAST_MISSING] = ing_ev_tlast_missing;
@@ -120,6 +151,8 @@ module slv_top (
   assign ev_pulse[SLV_EV_SYM_SEQ]       = ing_ev_sym_seq;
   assign ev_pulse[SLV_EV_ERASED_TILE]   = ing_ev_erased;
   assign ev_pulse[SLV_EV_TILE_ISSUED]   = dsp_ev_tile;
+  assign ev_pulse[SLV_EV_LATE_INPUT]    = ing_ev_late_input;
+  assign ev_pulse[SLV_EV_LATE_OUTPUT]   = out_ev_late_output;
 
   slv_host u_host (
       .clk            (clk),
@@ -148,6 +181,28 @@ module slv_top (
       .host_slot_value(host_slot_value),
       .host_act_table (host_act_table),
       .ev_pulse       (ev_pulse),
+      .time_count     (time_count),
+      .ing_ev_sym     (ing_ev_sym),
+      .ing_ev_slot    (ing_ev_slot),
+      .ing_ev_li_cause(ing_ev_li_cause),
+      .ing_ev_li_sym  (ing_ev_li_sym),
+      .ing_ev_li_slot (ing_ev_li_slot),
+      .cs_ev_alloc    (cs_ev_alloc),
+      .cs_ev_slot     (cs_ev_slot),
+      .out_ev_alloc   (out_ev_alloc),
+      .out_ev_rnti    (out_ev_rnti),
+      .out_ev_slot    (out_ev_slot),
+      .out_ev_sym     (out_ev_sym),
+      .host_in_deadline(host_in_deadline),
+      .host_st_rd_word(host_st_rd_word),
+      .host_st_ack    (host_st_ack),
+      .st_rd_data     (st_rd_data),
+      .st_ready       (st_ready),
+      .st_waiting     (st_waiting),
+      .st_front_slot  (st_front_slot),
+      .st_seq         (st_seq),
+      .st_ev_publish  (st_ev_publish),
+      .st_ev_overrun  (st_ev_overrun),
       .irq            (irq)
   );
 
@@ -172,6 +227,8 @@ module slv_top (
       .tm_strobe_seen    (tm_strobe_seen),
       .ing_ts_sym        (ing_ts_sym),
       .tm_ts             (tm_ts),
+      .tm_cycle          (tm_cycle),
+      .tm_cycle_ts       (tm_cycle_ts),
       .tm_wr_slot        (tm_wr_slot),
       .tm_wr_retag       (tm_wr_retag),
       .tm_ev_slot_skipped(tm_ev_slot_skipped)
@@ -186,6 +243,7 @@ module slv_top (
       .s_re_tdata          (s_re_tdata),
       .s_re_tlast          (s_re_tlast),
       .s_re_tuser          (s_re_tuser),
+      .slot_strobe         (slot_strobe),
       .symbol_strobe       (symbol_strobe),
       .tm_act_valid        (tm_act_valid),
       .tm_pend_valid       (tm_pend_valid),
@@ -195,6 +253,9 @@ module slv_top (
       .ing_commit_ok       (ing_commit_ok),
       .ing_ts_sym          (ing_ts_sym),
       .tm_ts               (tm_ts),
+      .tm_cycle            (tm_cycle),
+      .tm_cycle_ts         (tm_cycle_ts),
+      .host_in_deadline    (host_in_deadline),
       .host_act_table      (host_act_table),
       .ing_cs_tile         (ing_cs_tile),
       .ing_cs_alloc        (ing_cs_alloc),
@@ -207,7 +268,13 @@ module slv_top (
       .ing_ev_tlast_missing(ing_ev_tlast_missing),
       .ing_ev_early_end    (ing_ev_early_end),
       .ing_ev_sym_seq      (ing_ev_sym_seq),
-      .ing_ev_erased       (ing_ev_erased)
+      .ing_ev_erased       (ing_ev_erased),
+      .ing_ev_sym          (ing_ev_sym),
+      .ing_ev_slot         (ing_ev_slot),
+      .ing_ev_late_input   (ing_ev_late_input),
+      .ing_ev_li_cause     (ing_ev_li_cause),
+      .ing_ev_li_sym       (ing_ev_li_sym),
+      .ing_ev_li_slot      (ing_ev_li_slot)
   );
 
   slv_chan_store u_chan_store (
@@ -229,7 +296,9 @@ module slv_top (
       .dsp_cs_rd      (dsp_cs_rd),
       .dsp_cs_tile    (dsp_cs_tile),
       .cs_h           (cs_h),
-      .cs_ev_late_chan(cs_ev_late_chan)
+      .cs_ev_late_chan(cs_ev_late_chan),
+      .cs_ev_alloc    (cs_ev_alloc),
+      .cs_ev_slot     (cs_ev_slot)
   );
 
   slv_dispatch u_dispatch (
@@ -263,7 +332,9 @@ module slv_top (
           .lane_y        (dsp_lane_y),
           .lane_desc     (dsp_lane_desc),
           .lane_llr_valid(lane_llr_valid[lane_idx]),
-          .lane_llr      (lane_llr[lane_idx*SLV_LLR_VEC_W+:SLV_LLR_VEC_W])
+          .lane_llr      (lane_llr[lane_idx*SLV_LLR_VEC_W+:SLV_LLR_VEC_W]),
+          .lane_st_valid (lane_st_valid[lane_idx]),
+          .lane_st_rec   (lane_st_rec[lane_idx*SLV_ST_REC_W+:SLV_ST_REC_W])
       );
     end
   endgenerate
@@ -283,7 +354,32 @@ module slv_top (
       .m_llr_tlast   (m_llr_tlast),
       .m_llr_tuser   (m_llr_tuser),
       .out_beat_ret  (out_beat_ret),
-      .out_tile_ret  (out_tile_ret)
+      .out_tile_ret  (out_tile_ret),
+      .tm_cycle      (tm_cycle),
+      .out_ev_late_output(out_ev_late_output),
+      .out_ev_alloc  (out_ev_alloc),
+      .out_ev_rnti   (out_ev_rnti),
+      .out_ev_slot   (out_ev_slot),
+      .out_ev_sym    (out_ev_sym)
+  );
+
+  slv_stats u_stats (
+      .clk            (clk),
+      .rst_n          (top_rst_n),
+      .lane_st_valid  (lane_st_valid),
+      .lane_st_rec    (lane_st_rec),
+      .tm_commit      (tm_commit),
+      .tm_act_slot    (tm_act_slot),
+      .host_act_table (host_act_table),
+      .host_st_rd_word(host_st_rd_word),
+      .host_st_ack    (host_st_ack),
+      .st_rd_data     (st_rd_data),
+      .st_ready       (st_ready),
+      .st_waiting     (st_waiting),
+      .st_front_slot  (st_front_slot),
+      .st_seq         (st_seq),
+      .st_ev_publish  (st_ev_publish),
+      .st_ev_overrun  (st_ev_overrun)
   );
 
 endmodule

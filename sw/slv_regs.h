@@ -14,7 +14,11 @@
 #define SLV_REG_EVLOG_STATUS 0x024u
 #define SLV_REG_STATS_STATUS 0x028u
 #define SLV_REG_STATS_ACK 0x02Cu
-#define SLV_REG_EVLOG_DATA(w) (0x030u + 4u * (unsigned)(w))
+#define SLV_REG_EVLOG_DATA0 0x030u
+#define SLV_REG_EVLOG_DATA1 0x034u
+#define SLV_REG_EVLOG_DATA2 0x038u
+#define SLV_REG_EVLOG_DATA3 0x03Cu
+#define SLV_REG_EVLOG_DATA(w) (SLV_REG_EVLOG_DATA0 + 4u * (unsigned)(w))
 #define SLV_REG_CNT_BASE 0x040u
 #define SLV_REG_SHADOW_BASE 0x100u
 #define SLV_REG_ACTIVE_BASE 0x200u
@@ -37,6 +41,7 @@
 #define SLV_CNT_EVLOG_LOST 10
 #define SLV_CNT_STATS_OVERRUN 11
 #define SLV_NUM_CNT 12
+#define SLV_CNT_SLOTS 16
 #define SLV_CNT_W 32
 #define SLV_REG_CNT(n) (SLV_REG_CNT_BASE + 4u * (unsigned)(n))
 
@@ -105,22 +110,27 @@
 #define SLV_D3_DEADLINE_MASK 0xFFFF0000u
 
 /* input deadline */
+#define SLV_IN_DEADLINE_W 16
 #define SLV_IN_DEADLINE_MASK 0x0000FFFFu
 #define SLV_IN_DEADLINE_RESET 0xFFFFu
 
 /* event log */
 #define SLV_LOG_DEPTH 16
+#define SLV_ELS_LEVEL_LSB 0
+#define SLV_ELS_LEVEL_W 5
 #define SLV_ELS_LEVEL_MASK 0x0000001Fu
-#define SLV_ELS_LOST 0x00000100u
+#define SLV_ELS_LOST 8
+#define SLV_EL0_KIND_LSB 0
 #define SLV_EL0_KIND_MASK 0x0000000Fu
-#define SLV_EL0_CAUSE 0x00000010u
+#define SLV_EL0_CAUSE 4
 #define SLV_EL0_ALLOC_LSB 8
 #define SLV_EL0_ALLOC_MASK 0x00000F00u
 #define SLV_EL0_SYM_LSB 12
 #define SLV_EL0_SYM_MASK 0x0000F000u
 #define SLV_EL0_SLOT_LSB 16
 #define SLV_EL0_SLOT_MASK 0x00FF0000u
-#define SLV_EL0_VALID 0x80000000u
+#define SLV_EL0_VALID 31
+#define SLV_EL1_RNTI_LSB 0
 #define SLV_EL1_RNTI_MASK 0x0000FFFFu
 
 /* event kinds */
@@ -133,23 +143,30 @@
 #define SLV_LOG_SYM_SEQ 7
 
 /* quality statistics */
-#define SLV_SS_READY 0x00000001u
-#define SLV_SS_WAITING 0x00000002u
+#define SLV_SS_READY 0
+#define SLV_SS_WAITING 1
 #define SLV_SS_SLOT_LSB 8
 #define SLV_SS_SLOT_MASK 0x0000FF00u
 #define SLV_SS_SEQ_LSB 16
 #define SLV_SS_SEQ_MASK 0xFFFF0000u
+#define SLV_ST_SEQ_W 16
 #define SLV_ST_WORDS_PER_ALLOC 16
+#define SLV_ST_WORD_W 8
 #define SLV_REG_STATS(a, w) (SLV_REG_STATS_BASE + 64u * (unsigned)(a) + 4u * (unsigned)(w))
+#define SLV_SP0_RNTI_LSB 0
 #define SLV_SP0_RNTI_MASK 0x0000FFFFu
 #define SLV_SP0_LAYERS_LSB 16
 #define SLV_SP0_LAYERS_MASK 0x00070000u
-#define SLV_SP0_VALID 0x01000000u
+#define SLV_SP0_VALID 24
+#define SLV_SP1_TILES_LSB 0
 #define SLV_SP1_TILES_MASK 0x0000FFFFu
 #define SLV_SP1_ERASED_LSB 16
 #define SLV_SP1_ERASED_MASK 0xFFFF0000u
-#define SLV_SP_SINR_WORD(l) (2u + (unsigned)(l))
-#define SLV_SP_EVM_WORD(l) (6u + (unsigned)(l))
+#define SLV_SP_SINR_WORD 2
+#define SLV_SP_EVM_WORD 6
+#define SLV_SP_SINR_LAYER_WORD(l) (SLV_SP_SINR_WORD + (unsigned)(l))
+#define SLV_SP_EVM_LAYER_WORD(l) (SLV_SP_EVM_WORD + (unsigned)(l))
+#define SLV_SP_MANT_LSB 0
 #define SLV_SP_MANT_MASK 0x0000FFFFu
 #define SLV_SP_EXP_LSB 16
 #define SLV_SP_EXP_MASK 0x003F0000u

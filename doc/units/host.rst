@@ -2,11 +2,13 @@ Host interface
 ==============
 
 ``slv_host`` is the APB4 slave of the block. It holds the control registers,
-the event counters, the interrupt status and the three allocation tables
-(shadow, pending and active, 16 entries each in flops). The register map and
-the rules for accesses that meet other activity are given in the interface
-document, section Registers. The allocation tables and their validation live
-in the submodule ``slv_host_tables``.
+the event counters, the interrupt status, the event log and the three
+allocation tables (shadow, pending and active, 16 entries each in flops). The
+register map and the rules for accesses that meet other activity are given in
+the interface document, section Registers. The allocation tables and their
+validation live in the submodule ``slv_host_tables``, and the event log in
+``slv_host_evlog``. The statistics page is held by the statistics unit and
+read through this block.
 
 Structure
 ---------
@@ -17,17 +19,16 @@ Structure
    * - Module
      - Content
    * - ``slv_host``
-     - address decode, PSLVERR, read data multiplexer, ALLOC_COUNT, ARM,
-       SLOT_NEXT load pulse, IRQ_STATUS, IRQ_MASK, ``irq``, eight 32-bit
-       counters
+     - registered address decode, PSLVERR, read data multiplexer, ALLOC_COUNT,
+       ARM, SLOT_NEXT load pulse, IN_DEADLINE, IRQ_STATUS, IRQ_MASK, ``irq``,
+       twelve 32-bit counters, alignment of the event records, EVLOG_STATUS,
+       STATS_STATUS and STATS_ACK
    * - ``slv_host_tables``
      - shadow, pending and active tables, descriptor word packing, validation,
        invalid and valid entry counts
-
-The read data is a combinational function of PADDR and the register state, so
-a read returns the state before the edge that completes it. The decode and the
-table word multiplexer (16 entries by 4 words of three tables) are the deepest
-path from the APB inputs.
+   * - ``slv_host_evlog``
+     - 16 event records in flops, the write of several records per cycle, the
+       removal of the oldest and the full and lost rules
 
 Entries are stored in the table entry format of ``slv_alloc.vh``. The shadow
 keeps only the descriptor fields. The pending and active entries add the valid
@@ -44,6 +45,81 @@ are stored with the pending table, and the counts of failing and passing entries
 are formed by a 16-input adder in the same cycle and stored too. The commit then
 only selects entries, adds the stored failing count to counter INVALID_DESC and
 copies the passing count into STATUS.
+
+Address decode
+--------------
+
+The address is decoded in every cycle in which PSEL is high and no access
+completes, which is the setup cycle and any access cycle held by a low PREADY.
+The decode is a one-hot select of 18 register groups and the word index
+``PADDR[9:2]``, both registered. The access cycle then only selects, by the
+registered decode, among values of the current register state, so a read still
+returns the state before the edge that completes it, and PSLVERR is formed
+from the registered decode, PWRITE and, for ALLOC_COUNT, PWDATA. The table word
+multiplexer (16 entries by 4 words of three tables) is addressed by the
+registered word index. A setup cycle directly after an access cycle decodes the
+next address in the cycle after the completion, and the decode register is
+reset, so an access that follows reset is decoded in its own setup cycle or in
+the held access cycle before PREADY rises. PRDATA is 0 outside a read access
+cycle.
+
+Event records
+-------------
+
+Every logged kind reaches the host as a one-cycle pulse with the record fields
+beside it. Late input arrives 3 cycles after its condition (``SLV_EV_LI_LAT``)
+and every other kind 1 cycle after it (``SLV_EV_LAT``). The pulses and fields
+of the other kinds pass two more registers, and ``time_count`` passes three,
+so all records of one condition cycle reach the log in the same cycle, 3 cycles
+after the condition (``SLV_EVLOG_LAT``), with ``time_count`` of the condition
+cycle as their stamp. The counters and interrupt bits are fed by the pulses as
+they arrive, so counters 8 and 9 and IRQ_STATUS bits 6 and 7 change at the
+edge that ends the cycle 3 (late input) or 1 (late output) cycles after the
+condition.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Source
+     - Fields from
+   * - LATE_INPUT
+     - ``ing_ev_late_input``
+     - ``ing_ev_li_cause``, ``ing_ev_li_sym``, ``ing_ev_li_slot``
+   * - LATE_OUTPUT
+     - ``out_ev_late_output``
+     - ``out_ev_alloc``, ``out_ev_rnti``, ``out_ev_slot``, ``out_ev_sym``
+   * - SLOT_SKIPPED
+     - ``tm_ev_slot_skipped``
+     - ``tm_pend_slot``
+   * - LATE_CHAN
+     - ``cs_ev_late_chan``
+     - ``cs_ev_alloc``, ``cs_ev_slot``
+   * - TLAST_MISSING, EARLY_END, SYM_SEQ
+     - ``ing_ev_tlast_missing``, ``ing_ev_early_end``, ``ing_ev_sym_seq``
+     - ``ing_ev_sym``, ``ing_ev_slot``
+
+Event log
+---------
+
+The log is a circular buffer of 16 records with 5-bit read and write pointers,
+and its level is their difference. A record is stored as bits 23 to 0 of word 0
+and the RNTI (40 bits) with its 64-bit stamp. The arrivals of one cycle are
+ranked by a prefix sum over the seven kinds, lowest kind first, and an arrival
+is kept when its rank is below the room, which is 16 less the level plus 1 when
+a read of EVLOG_DATA3 removes a record in the same cycle. The kept arrivals are
+packed by rank, and entry ``e`` takes the arrival of rank ``e`` less the write
+pointer, so up to seven records are written in one cycle with no search. The
+write pointer advances by the number kept and the read pointer by the removal.
+The number refused is added to counter EVLOG_LOST and sets EVLOG_STATUS bit 8
+and IRQ_STATUS bit EVLOG_LOST at the same edge.
+
+EVLOG_DATA0 to EVLOG_DATA3 show the entry at the read pointer, and all four read
+0 while the level is 0. Because the removal frees its entry at the edge that
+writes the arrivals, a full log that is read in the cycle of an arrival keeps
+the arrival in the freed entry, and the read returns the old record. Reset
+clears the pointers and the lost bit. The record storage is not reset, because
+nothing reads it while the level is 0.
 
 Interface
 ---------
@@ -89,8 +165,54 @@ Interface
      - active table, entry ``e`` at ``[87e+86:87e]``
    * - ``ev_pulse``
      - in
-     - 7
+     - 9
      - event pulses, indices from ``slv_events.vh``
+   * - ``time_count``
+     - in
+     - 64
+     - radio time, the stamp of the event records
+   * - ``ing_ev_sym``, ``ing_ev_slot``
+     - in
+     - 4, 8
+     - symbol and active slot of the ingest's framing events
+   * - ``ing_ev_li_cause``, ``ing_ev_li_sym``, ``ing_ev_li_slot``
+     - in
+     - 1, 4, 8
+     - fields of a late-input event
+   * - ``cs_ev_alloc``, ``cs_ev_slot``
+     - in
+     - 4, 8
+     - TUSER allocation and slot of a late channel packet
+   * - ``out_ev_alloc``, ``out_ev_rnti``, ``out_ev_slot``, ``out_ev_sym``
+     - in
+     - 4, 16, 8, 4
+     - fields of a late-output event
+   * - ``host_in_deadline``
+     - out
+     - 16
+     - IN_DEADLINE, to the ingest
+   * - ``host_st_rd_word``
+     - out
+     - 8
+     - word index ``PADDR[9:2]`` of the statistics page, valid in the access
+       cycle
+   * - ``host_st_ack``
+     - out
+     - 1
+     - pulse in the access cycle of a STATS_ACK write with bit 0 and
+       ``PSTRB[0]`` set
+   * - ``st_rd_data``
+     - in
+     - 32
+     - front-page word for ``host_st_rd_word``, combinational
+   * - ``st_ready``, ``st_waiting``, ``st_front_slot``, ``st_seq``
+     - in
+     - 1, 1, 8, 16
+     - STATS_STATUS fields
+   * - ``st_ev_publish``, ``st_ev_overrun``
+     - in
+     - 1
+     - pulses for IRQ_STATUS bit STATS_READY and counter STATS_OVERRUN
    * - ``irq``
      - out
      - 1
@@ -117,19 +239,37 @@ Interface
    * - event pulse
      - counter, IRQ_STATUS and ``irq`` updated
      - 1
+   * - condition of a logged event
+     - record in the log, EVLOG_LOST counted
+     - 4 (the record is written at the end of cycle 3)
+   * - STATS_ACK write completing
+     - ``host_st_ack`` high
+     - 0 (same cycle)
 
 Verification
 ------------
 
 The testbench (``dv/tests/unit/host/test_host.py``) drives ``slv_host`` alone,
 one clock at a time, and compares PRDATA, PSLVERR, PREADY, ``irq``,
-``host_armed``, the slot load and the whole active table with a register model
+``host_armed``, the slot load, ``host_in_deadline``, ``host_st_ack``,
+``host_st_rd_word`` and the whole active table with a register model
 (``host_model.py``) in every cycle. The model is written from the register map
-and reads addresses and field positions from ``slv_regs.vh``. The first test
-goes through the cocotbext-apb master. The checker ``slv_host_chk`` is bound in
+and from the arrival latencies above, and reads addresses and field positions
+from ``slv_regs.vh`` and ``slv_events.vh``. It keeps the event log as a list of
+records, each stamped with ``time_count`` of its condition cycle, which the
+testbench drives as a count. The testbench stands in for the statistics unit
+with a random page that it returns for ``host_st_rd_word``. The first test goes
+through the cocotbext-apb master. The checker ``slv_host_chk`` is bound in
 every run. It checks the APB handshake, PREADY, that ``irq`` matches the status
 and mask, that ALLOC_COUNT never exceeds 16, that every valid active entry
-passes the field checks and that every invalid one is zero.
+passes the field checks and that every invalid one is zero. For the new logic
+it checks that the registered decode equals the decode of PADDR in every access
+cycle and is one-hot, that ``host_st_ack`` comes only with an error-free write,
+that the log never holds more than 16 records, that its level equals the
+records kept less the records removed, that a removal takes a present record,
+that every arrival is either kept or counted as lost, that records are lost
+only when the log is full, that a loss sets the lost bit and IRQ_STATUS bit
+EVLOG_LOST, and that the stamps in the log never decrease.
 
 .. list-table:: Results of ``cd dv && SLV_BUILD_DIR=<build> python3 -m pytest -q tests/unit/host``
    :header-rows: 1
@@ -162,16 +302,28 @@ passes the field checks and that every invalid one is zero.
      - 4,000 cycles of random accesses, events, captures and commits
      - pass
    * - ``host_reset_mid_traffic``
-     - reset during a write with tables and counters in use, a read on the
-       first ready cycle
+     - reset during a write with tables, counters and seven records in use and
+       more on their way, a read on the first ready cycle
+     - pass
+   * - ``host_event_log_rules``
+     - seven kinds in one condition cycle, a full log with room for two of six
+       arrivals, a read of a full log in the cycle of an arrival, removal of
+       the last record in the cycle of an arrival, an arrival at an empty log
+       in the cycle of a read, the lost bit in byte lane 1 and its clear in the
+       cycle of a loss, 1,500 cycles of random pulses and reads
+     - pass
+   * - ``host_registered_decode``
+     - 1,200 back-to-back transfers over the whole map, some held by a low
+       ``port_en``, some followed at once by a read of the same address
      - pass
    * - ``test_header_matches_include``
      - every constant of ``sw/slv_regs.h`` against ``slv_regs.vh``, and every
        field mask against its shift and width
      - pass
 
-With ``SLV_COVERAGE=1`` set for the same command, ``verilator_coverage`` reports
-every line coverage point (30 of 30) and every branch point (62 of
-62) of the unit covered.
+With ``SLV_COVERAGE=1`` set for the same command, the record that
+``verilator_coverage --write-info`` writes shows every line and every branch of
+the unit covered (137 of 137 and 69 of 69 in ``slv_host.v``, 85 of 85 and 20 of
+20 in ``slv_host_tables.v``, 26 of 26 and 14 of 14 in ``slv_host_evlog.v``).
 
 The counter wrap from ``0xFFFFFFFF`` to 0 is not reached in simulation.

@@ -3,9 +3,10 @@ Timing controller
 
 ``slv_timing`` follows the radio timer strobes. It numbers the slots, starts
 the capture of the allocation table at each slot strobe, commits the pending
-table when the data path allows it, records the time of every symbol strobe and
-tags the channel write bank with the slot it is being filled for. All inputs are
-synchronous to ``clk``, and the strobes are one-cycle pulses.
+table when the data path allows it, records the time and the cycle of every
+symbol strobe and tags the channel write bank with the slot it is being filled
+for. All inputs are synchronous to ``clk``, and the strobes are one-cycle
+pulses.
 
 Slots and commit
 ----------------
@@ -46,6 +47,63 @@ every symbol of the active slot may start.
 symbol, on the edge that samples the strobe. ``tm_ts`` is the entry named by
 ``ing_ts_sym`` (0 for indices 14 and 15). An entry changes only at the same
 symbol of a later slot. The timestamps are not reset.
+
+``tm_cycle`` is a free-running 32-bit count of ``clk`` cycles. It is 0 in the
+first cycle after reset and wraps to 0 after ``0xFFFFFFFF``. Next to each
+timestamp, the value of ``tm_cycle`` in the strobe cycle is stored as the
+symbol's cycle stamp, and ``tm_cycle_ts`` is the stamp named by ``ing_ts_sym``.
+The cycle stamps decide events, so they are reset to 0, and a symbol whose
+strobe has not been seen since reset is timed from the first cycle after reset.
+
+Deadline checks
+---------------
+
+Every deadline is counted in cycles modulo 2\ :sup:`32`, as the difference of
+two values of ``tm_cycle``. The checks sit where the handshakes are, and the
+timing controller only supplies the count and the stamps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Check
+     - Unit
+     - Operation
+   * - late input, cause 0
+     - ``slv_ingest``
+     - ``tm_cycle`` is registered at the handshake of a symbol's first beat.
+       One cycle later ``tm_cycle_ts`` of the new symbol is subtracted from it,
+       and in the cycle after that the difference is compared with
+       IN_DEADLINE.
+   * - late input, cause 1
+     - ``slv_ingest``
+     - ``slot_strobe`` or ``symbol_strobe`` high while the symbol is in progress,
+       that is while a symbol is open or while it still has erased tiles to
+       issue after an early end.
+   * - late output
+     - ``slv_output``
+     - The tile descriptor carries the symbol's cycle stamp (field ``cycle``)
+       and the allocation's deadline. The output unit forms the due cycle
+       (stamp plus deadline, with its carry) when the tile enters its schedule
+       queue and keeps stamp and due cycle with the tile's beats up to the port
+       register. The TLAST beat is late when ``tm_cycle`` is past the due
+       cycle, with the carry and the comparison with the stamp deciding the
+       wrap. These two comparisons use registered operands only, and
+       ``m_llr_tready`` is ANDed last.
+
+Symbols 14 and 15 are never checked. The input check reads IN_DEADLINE two
+cycles after the handshake, so a write completing in the handshake cycle or the
+cycle after it is already used. Each check raises a registered pulse with the
+record fields of its event. The late-input pulse follows its condition by 3
+cycles (``SLV_EV_LI_LAT``), and the late-output pulse by 1 cycle
+(``SLV_EV_LAT``). The host interface aligns the pulses for the event log.
+
+The late-input check is tested by ``late_input_events`` and four other cases
+of the ingest testbench, and the late-output check by
+``output_late_at_the_limit`` and every other case of the output testbench. Both
+testbenches drive ``tm_cycle`` themselves, so that it wraps to 0 three or four
+thousand cycles into every test, and both compute the expected events from the
+rule above, the elapsed count modulo 2\ :sup:`32` against the deadline.
 
 Channel write bank
 ------------------
@@ -109,6 +167,14 @@ Interface
      - in, out
      - 4, 64
      - timestamp read
+   * - ``tm_cycle``
+     - out
+     - 32
+     - cycle count for the deadline checks
+   * - ``tm_cycle_ts``
+     - out
+     - 32
+     - cycle stamp of the symbol named by ``ing_ts_sym``
    * - ``tm_wr_slot``, ``tm_wr_retag``
      - out
      - 8, 1
@@ -118,21 +184,22 @@ Interface
      - 1
      - event pulse for the skipped-slot counter
 
-Deadline checks and the event log are not built yet.
-
 Verification
 ------------
 
 The testbench (``dv/tests/unit/timing/test_timing.py``) drives ``slv_timing``
 alone and compares every output with a cycle model of the rules above in every
-cycle, including ``tm_ts`` at a random or swept index. The checker
+cycle, including ``tm_ts``, ``tm_cycle`` and ``tm_cycle_ts`` at a random or
+swept index. The checker
 ``slv_timing_chk`` is bound in every run. It checks that the strobes and the
 load are one-cycle pulses, that ``tm_capture`` follows ``slot_strobe``, that
 ``tm_commit`` is exactly the pending, allowed and not-capturing condition and
 never meets ``tm_capture``, that the commit empties the pending table, that
 ``tm_act_valid`` never falls, that ``tm_strobe_seen`` is all ones while a table
-is pending, and that every change of ``tm_wr_slot`` outside a commit was
-announced by ``tm_wr_retag``.
+is pending, that every change of ``tm_wr_slot`` outside a commit was
+announced by ``tm_wr_retag``, that ``tm_cycle`` counts by one, that the stamp of
+symbol 0 is the cycle of the slot strobe and that a cycle stamp changes only
+in a strobe cycle.
 
 .. list-table:: Results of ``cd dv && SLV_BUILD_DIR=<build> python3 -m pytest -q tests/unit/timing``
    :header-rows: 1
@@ -142,7 +209,7 @@ announced by ``tm_wr_retag``.
      - Result
    * - ``timing_strobes_and_timestamps``
      - three slots with and without a symbol strobe on the slot strobe, every
-       timestamp, strobes past symbol 13
+       timestamp and cycle stamp, strobes past symbol 13
      - pass
    * - ``timing_commit_gating``
      - commit held by ``ing_commit_ok``, never in the capture cycle, deferral
@@ -155,9 +222,10 @@ announced by ``tm_wr_retag``.
      - 20,000 cycles of random strobes, loads and ``ing_commit_ok``
      - pass
    * - ``timing_reset_mid_slot``
-     - reset with a table pending, strobes right after it
+     - reset with a table pending, strobes right after it, cycle stamps back to
+       0
      - pass
 
-With ``SLV_COVERAGE=1`` set for the same command, ``verilator_coverage`` reports
-every line coverage point (13 of 13) and every branch point (22 of
-22) of the unit covered.
+With ``SLV_COVERAGE=1`` set for the same command, the record that
+``verilator_coverage --write-info`` writes shows every line (64 of 64) and every
+branch (28 of 28) of ``slv_timing.v`` covered.

@@ -19,7 +19,13 @@ module slv_output #(
     m_llr_tlast,
     m_llr_tuser,
     out_beat_ret,
-    out_tile_ret
+    out_tile_ret,
+    tm_cycle,
+    out_ev_late_output,
+    out_ev_alloc,
+    out_ev_rnti,
+    out_ev_slot,
+    out_ev_sym
 );
 
   // shared definitions, only some of which are used here
@@ -48,6 +54,12 @@ module slv_output #(
   output wire [SLV_LLR_USER_W-1:0] m_llr_tuser;
   output wire out_beat_ret;
   output wire out_tile_ret;
+  input wire [SLV_TD_CYCLE_W-1:0] tm_cycle;
+  output wire out_ev_late_output;
+  output wire [SLV_ALLOC_W-1:0] out_ev_alloc;
+  output wire [SLV_RNTI_W-1:0] out_ev_rnti;
+  output wire [SLV_SLOT_W-1:0] out_ev_slot;
+  output wire [SLV_SYM_W-1:0] out_ev_sym;
 
   // a nonzero override shortens the lane for the formal harness
   localparam LLR_LAT = (LLR_LAT_OVERRIDE != 0) ? LLR_LAT_OVERRIDE : SLV_LANE_LLR_LAT;
@@ -59,6 +71,7 @@ module slv_output #(
   localparam SRC_W = 7;
   localparam N_W = 7;
   localparam LLRS_W = 8;
+  localparam DUE_W = SLV_TD_CYCLE_W + 1;
 
   // age of a tile, counted from its lane start, in the window step of its last beat
   localparam integer WIN_END_AGE = LLR_LAT + (SLV_TILE_VEC - 1) * SLV_VEC_PERIOD + SLV_OUT_WR_LAT - 3;
@@ -81,7 +94,9 @@ module slv_output #(
   reg [N_W-1:0] out_sched_fig_n1_q;
   reg [SLV_LLR_USER_W-1:0] out_sched_fig_user_q;
   reg out_sched_fig_eop_q;
-  reg [SLV_DEADLINE_W-1:0] out_sched_fig_deadline_q;
+  reg [SLV_ALLOC_W-1:0] out_sched_fig_alloc_q;
+  reg [SLV_TD_CYCLE_W-1:0] out_sched_fig_cycle_q;
+  reg [DUE_W-1:0] out_sched_fig_due_q;
   reg [SLV_LANE_W-1:0] out_sched_lane_q[0:SCHED_DEPTH-1];
   reg [TIME_W-1:0] out_sched_start_q[0:SCHED_DEPTH-1];
   reg [SLV_BEATS_W-1:0] out_sched_beats_q[0:SCHED_DEPTH-1];
@@ -91,7 +106,9 @@ module slv_output #(
   reg [LLRS_W-1:0] out_sched_llrs_q[0:SCHED_DEPTH-1];
   reg [SLV_LLR_USER_W-1:0] out_sched_user_q[0:SCHED_DEPTH-1];
   reg out_sched_eop_q[0:SCHED_DEPTH-1];
-  reg [SLV_DEADLINE_W-1:0] out_sched_deadline_q[0:SCHED_DEPTH-1];
+  reg [SLV_ALLOC_W-1:0] out_sched_alloc_q[0:SCHED_DEPTH-1];
+  reg [SLV_TD_CYCLE_W-1:0] out_sched_cycle_q[0:SCHED_DEPTH-1];
+  reg [DUE_W-1:0] out_sched_due_q[0:SCHED_DEPTH-1];
   reg [SCHED_AW:0] out_sched_wr_ptr_q;
   reg [SCHED_AW:0] out_sched_rd_ptr_q;
 
@@ -118,7 +135,9 @@ module slv_output #(
   reg [LLRS_W-1:0] out_win_llrs_q;
   reg [SLV_LLR_USER_W-1:0] out_win_user_q;
   reg out_win_eop_q;
-  reg [SLV_DEADLINE_W-1:0] out_win_deadline_q;
+  reg [SLV_ALLOC_W-1:0] out_win_alloc_q;
+  reg [SLV_TD_CYCLE_W-1:0] out_win_cycle_q;
+  reg [DUE_W-1:0] out_win_due_q;
   wire out_win_more;
   wire out_win_side_push;
 
@@ -214,7 +233,10 @@ module slv_output #(
       out_sched_fig_llrs_q <= out_sched_in_llrs;
       out_sched_fig_n1_q <= out_sched_in_layers * out_sched_in_bits;
       out_sched_fig_eop_q <= out_sched_in_desc_q[SLV_TD_LAST_LSB];
-      out_sched_fig_deadline_q <= out_sched_in_desc_q[SLV_TD_DEADLINE_LSB+:SLV_DEADLINE_W];
+      out_sched_fig_alloc_q <= out_sched_in_desc_q[SLV_TD_ALLOC_LSB+:SLV_ALLOC_W];
+      out_sched_fig_cycle_q <= out_sched_in_desc_q[SLV_TD_CYCLE_LSB+:SLV_TD_CYCLE_W];
+      out_sched_fig_due_q <= {1'b0, out_sched_in_desc_q[SLV_TD_CYCLE_LSB+:SLV_TD_CYCLE_W]} +
+          {{(DUE_W - SLV_DEADLINE_W) {1'b0}}, out_sched_in_desc_q[SLV_TD_DEADLINE_LSB+:SLV_DEADLINE_W]};
       out_sched_fig_user_q <= {
         out_sched_in_desc_q[SLV_TD_ERASE_LSB],
         out_sched_in_desc_q[SLV_TD_TIME_LSB+:SLV_TIME_W],
@@ -247,7 +269,9 @@ module slv_output #(
       out_sched_llrs_q[out_sched_wr_idx] <= out_sched_fig_llrs_q;
       out_sched_user_q[out_sched_wr_idx] <= out_sched_fig_user_q;
       out_sched_eop_q[out_sched_wr_idx] <= out_sched_fig_eop_q;
-      out_sched_deadline_q[out_sched_wr_idx] <= out_sched_fig_deadline_q;
+      out_sched_alloc_q[out_sched_wr_idx] <= out_sched_fig_alloc_q;
+      out_sched_cycle_q[out_sched_wr_idx] <= out_sched_fig_cycle_q;
+      out_sched_due_q[out_sched_wr_idx] <= out_sched_fig_due_q;
     end
   end
 
@@ -296,7 +320,9 @@ module slv_output #(
       out_win_llrs_q <= out_sched_llrs_q[out_sched_rd_idx];
       out_win_user_q <= out_sched_user_q[out_sched_rd_idx];
       out_win_eop_q <= out_sched_eop_q[out_sched_rd_idx];
-      out_win_deadline_q <= out_sched_deadline_q[out_sched_rd_idx];
+      out_win_alloc_q <= out_sched_alloc_q[out_sched_rd_idx];
+      out_win_cycle_q <= out_sched_cycle_q[out_sched_rd_idx];
+      out_win_due_q <= out_sched_due_q[out_sched_rd_idx];
     end
   end
 
@@ -403,7 +429,9 @@ module slv_output #(
       .out_side_beats    (out_win_beats_q),
       .out_side_last_llrs(out_win_llrs_q[3:0]),
       .out_side_eop      (out_win_eop_q),
-      .out_side_deadline (out_win_deadline_q),
+      .out_side_alloc    (out_win_alloc_q),
+      .out_side_cycle    (out_win_cycle_q),
+      .out_side_due      (out_win_due_q),
       .m_llr_tvalid      (m_llr_tvalid),
       .m_llr_tready      (m_llr_tready),
       .m_llr_tdata       (m_llr_tdata),
@@ -411,7 +439,13 @@ module slv_output #(
       .m_llr_tlast       (m_llr_tlast),
       .m_llr_tuser       (m_llr_tuser),
       .out_beat_ret      (out_beat_ret),
-      .out_tile_ret      (out_tile_ret)
+      .out_tile_ret      (out_tile_ret),
+      .tm_cycle          (tm_cycle),
+      .out_ev_late_output(out_ev_late_output),
+      .out_ev_alloc      (out_ev_alloc),
+      .out_ev_rnti       (out_ev_rnti),
+      .out_ev_slot       (out_ev_slot),
+      .out_ev_sym        (out_ev_sym)
   );
 
 endmodule

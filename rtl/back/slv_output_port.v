@@ -14,7 +14,9 @@ module slv_output_port #(
     out_side_beats,
     out_side_last_llrs,
     out_side_eop,
-    out_side_deadline,
+    out_side_alloc,
+    out_side_cycle,
+    out_side_due,
     m_llr_tvalid,
     m_llr_tready,
     m_llr_tdata,
@@ -22,13 +24,20 @@ module slv_output_port #(
     m_llr_tlast,
     m_llr_tuser,
     out_beat_ret,
-    out_tile_ret
+    out_tile_ret,
+    tm_cycle,
+    out_ev_late_output,
+    out_ev_alloc,
+    out_ev_rnti,
+    out_ev_slot,
+    out_ev_sym
 );
 
   // shared definitions, only some of which are used here
   /* verilator lint_off UNUSEDPARAM */
   `include "slv_params.vh"
   `include "slv_axis.vh"
+  `include "slv_tile_desc.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
@@ -41,7 +50,9 @@ module slv_output_port #(
   input wire [SLV_BEATS_W-1:0] out_side_beats;
   input wire [3:0] out_side_last_llrs;
   input wire out_side_eop;
-  input wire [SLV_DEADLINE_W-1:0] out_side_deadline;
+  input wire [SLV_ALLOC_W-1:0] out_side_alloc;
+  input wire [SLV_TD_CYCLE_W-1:0] out_side_cycle;
+  input wire [SLV_TD_CYCLE_W:0] out_side_due;
   output wire m_llr_tvalid;
   input wire m_llr_tready;
   output reg [SLV_AXIS_W-1:0] m_llr_tdata;
@@ -50,8 +61,16 @@ module slv_output_port #(
   output reg [SLV_LLR_USER_W-1:0] m_llr_tuser;
   output wire out_beat_ret;
   output wire out_tile_ret;
+  input wire [SLV_TD_CYCLE_W-1:0] tm_cycle;
+  output reg out_ev_late_output;
+  output reg [SLV_ALLOC_W-1:0] out_ev_alloc;
+  output reg [SLV_RNTI_W-1:0] out_ev_rnti;
+  output reg [SLV_SLOT_W-1:0] out_ev_slot;
+  output reg [SLV_SYM_W-1:0] out_ev_sym;
 
-  localparam META_W = SLV_LLR_USER_W + SLV_KEEP_W + 2;
+  localparam DUE_W = SLV_TD_CYCLE_W + 1;
+  localparam CHECK_W = SLV_ALLOC_W + SLV_TD_CYCLE_W + DUE_W;
+  localparam META_W = CHECK_W + SLV_LLR_USER_W + SLV_KEEP_W + 2;
 
   // fifo
   reg [FIFO_AW:0] out_port_wr_ptr_q;
@@ -65,10 +84,7 @@ module slv_output_port #(
   reg [SLV_BEATS_W-1:0] out_side_beats_q[0:SIDE_DEPTH-1];
   reg [3:0] out_side_last_llrs_q[0:SIDE_DEPTH-1];
   reg out_side_eop_q[0:SIDE_DEPTH-1];
-  // kept for the late-output check, which reads it from the side queue
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [SLV_DEADLINE_W-1:0] out_side_deadline_q[0:SIDE_DEPTH-1];
-  /* verilator lint_on UNUSEDSIGNAL */
+  reg [CHECK_W-1:0] out_side_check_q[0:SIDE_DEPTH-1];
   reg [SIDE_AW:0] out_side_wr_ptr_q;
   reg [SIDE_AW:0] out_side_rd_ptr_q;
   reg [SIDE_AW:0] out_side_pop_ptr_q;
@@ -83,6 +99,7 @@ module slv_output_port #(
   reg [META_W-1:0] out_port_pend_meta_q;
   reg out_port_valid_q;
   reg out_port_end_q;
+  reg [CHECK_W-1:0] out_port_check_q;
   reg out_port_skid_valid_q;
   reg [SLV_AXIS_W-1:0] out_port_skid_data_q;
   reg [META_W-1:0] out_port_skid_meta_q;
@@ -129,7 +146,9 @@ module slv_output_port #(
       out_side_beats_q[out_side_wr_ptr_q[SIDE_AW-1:0]] <= out_side_beats;
       out_side_last_llrs_q[out_side_wr_ptr_q[SIDE_AW-1:0]] <= out_side_last_llrs;
       out_side_eop_q[out_side_wr_ptr_q[SIDE_AW-1:0]] <= out_side_eop;
-      out_side_deadline_q[out_side_wr_ptr_q[SIDE_AW-1:0]] <= out_side_deadline;
+      out_side_check_q[out_side_wr_ptr_q[SIDE_AW-1:0]] <= {
+        out_side_alloc, out_side_cycle, out_side_due
+      };
     end
   end
 
@@ -163,6 +182,7 @@ module slv_output_port #(
   assign out_port_rd_keep = (!out_port_rd_end || out_side_last_llrs_q[out_side_rd_idx] == 4'd0) ?
       {SLV_KEEP_W{1'b1}} : ~({SLV_KEEP_W{1'b1}} << out_side_last_llrs_q[out_side_rd_idx]);
   assign out_port_rd_meta = {
+    out_side_check_q[out_side_rd_idx],
     out_port_rd_end,
     out_port_rd_end & out_side_eop_q[out_side_rd_idx],
     out_port_rd_keep,
@@ -203,11 +223,44 @@ module slv_output_port #(
     end
     if (out_port_free && (out_port_skid_valid_q || out_port_pend_q)) begin
       m_llr_tdata <= out_port_load_data;
-      {out_port_end_q, m_llr_tlast, m_llr_tkeep, m_llr_tuser} <= out_port_load_meta;
+      {out_port_check_q, out_port_end_q, m_llr_tlast, m_llr_tkeep, m_llr_tuser} <= out_port_load_meta;
     end
     if (out_port_pend_q && (out_port_skid_valid_q || !out_port_free)) begin
       out_port_skid_data_q <= out_port_rdata;
       out_port_skid_meta_q <= out_port_pend_meta_q;
+    end
+  end
+
+  // late output, compared on registered operands with the sink's ready last
+  wire [SLV_ALLOC_W-1:0] out_port_alloc;
+  wire [SLV_TD_CYCLE_W-1:0] out_port_cycle;
+  wire [DUE_W-1:0] out_port_due;
+  wire out_port_after_strobe;
+  wire out_port_after_due;
+  wire out_port_late;
+
+  assign {out_port_alloc, out_port_cycle, out_port_due} = out_port_check_q;
+  assign out_port_after_strobe = tm_cycle >= out_port_cycle;
+  assign out_port_after_due = tm_cycle > out_port_due[SLV_TD_CYCLE_W-1:0];
+
+  // the elapsed count wraps at 2^32, so the due cycle's carry and the stamp decide past the wrap
+  assign out_port_late = out_port_after_strobe ?
+      (!out_port_due[SLV_TD_CYCLE_W] && out_port_after_due) :
+      (!out_port_due[SLV_TD_CYCLE_W] || out_port_after_due);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_ev_late_output <= 1'b0;
+      out_ev_alloc <= {SLV_ALLOC_W{1'b0}};
+      out_ev_rnti <= {SLV_RNTI_W{1'b0}};
+      out_ev_slot <= {SLV_SLOT_W{1'b0}};
+      out_ev_sym <= {SLV_SYM_W{1'b0}};
+    end else begin
+      out_ev_late_output <= m_llr_tvalid && m_llr_tlast && out_port_late && m_llr_tready;
+      out_ev_alloc <= out_port_alloc;
+      out_ev_rnti <= m_llr_tuser[SLV_LU_RNTI_LSB+:SLV_RNTI_W];
+      out_ev_slot <= m_llr_tuser[SLV_LU_SLOT_LSB+:SLV_SLOT_W];
+      out_ev_sym <= m_llr_tuser[SLV_LU_SYM_LSB+:SLV_SYM_W];
     end
   end
 

@@ -1,3 +1,5 @@
+`include "../checkers/slv_chk_arm.sv"
+
 module slv_chan_store_chk (
     clk,
     rst_n,
@@ -48,28 +50,19 @@ module slv_chan_store_chk (
   input wire cs_nrec_valid;
   input wire [SLV_NUM_TILE-1:0] cs_valid_q[0:1];
 
-  // the assertions arm one cycle after the first reset, because a random initial state
-  // may show an unreset design that no reset edge has yet cleared
-  reg armed_q;
-  reg reset_seen_q;
+  // checks start one edge after the first reset ends
+  wire chk_released;
 
-  initial begin
-    armed_q      = 1'b0;
-    reset_seen_q = 1'b0;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      armed_q      <= 1'b0;
-      reset_seen_q <= 1'b1;
-    end else begin
-      armed_q <= reset_seen_q;
-    end
-  end
+  slv_chk_arm u_arm (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .armed   (),
+      .released(chk_released)
+  );
 
   // stream rules on the input
   a_ch_hold :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!chk_released)
       s_ch_tvalid && !s_ch_tready |=> s_ch_tvalid && $stable(
       s_ch_tdata
   ) && $stable(
@@ -79,19 +72,19 @@ module slv_chan_store_chk (
   ));
 
   a_ch_guard :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!chk_released)
       !port_en || tm_commit || tm_wr_retag |-> !s_ch_tready);
 
   // writes reach the write bank only
   a_write_bank :
-  assert property (@(posedge clk) disable iff (!armed_q) cs_wr_s1 |-> cs_wr_bank_s1 != cs_act_bank_q);
+  assert property (@(posedge clk) disable iff (!chk_released) cs_wr_s1 |-> cs_wr_bank_s1 != cs_act_bank_q);
 
   a_write_tile :
-  assert property (@(posedge clk) disable iff (!armed_q) cs_wr_s1 |-> cs_wr_tile_s1 < SLV_NUM_TILE);
+  assert property (@(posedge clk) disable iff (!chk_released) cs_wr_s1 |-> cs_wr_tile_s1 < SLV_NUM_TILE);
 
   // reciprocal ready three cycles after the packet start
   a_nrec_latency :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!chk_released)
       cs_accept && cs_user_sop && cs_beat_ok |-> ##3 cs_nrec_valid);
 
   // valid bits rise only with the write of a tile's second half
@@ -114,8 +107,8 @@ module slv_chan_store_chk (
       wire [SLV_NUM_TILE-1:0] risen = cs_valid_q[bank_idx] & ~prev_valid_q[bank_idx];
 
       a_valid_rise :
-      assert property (@(posedge clk) disable iff (!armed_q) $past(
-          armed_q
+      assert property (@(posedge clk) disable iff (!chk_released) $past(
+          chk_released
       ) |-> risen == '0 ||
           (prev_set_q && prev_bank_q == bank_idx && risen == (SLV_NUM_TILE'(1) << prev_tile_q)));
     end

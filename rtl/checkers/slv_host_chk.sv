@@ -1,3 +1,5 @@
+`include "../checkers/slv_chk_arm.sv"
+
 // disable iff samples the reset that the design uses asynchronously
 /* verilator lint_off SYNCASYNCNET */
 module slv_host_chk (
@@ -15,12 +17,31 @@ module slv_host_chk (
     host_irq_status_q,
     host_irq_mask_q,
     host_alloc_count_q,
-    host_act_table
+    host_act_table,
+    s_apb_pwrite,
+    s_apb_paddr,
+    host_access,
+    host_sel_d,
+    host_sel_q,
+    host_word_q,
+    host_st_ack,
+    host_pop,
+    host_log_valid,
+    host_log_level,
+    host_log_kept,
+    host_log_lost,
+    host_log_popped,
+    host_head_time,
+    host_evlog_lost_q
 );
 
   `include "slv_params.vh"
   `include "slv_alloc.vh"
+  `include "slv_events.vh"
   `include "slv_regs.vh"
+
+  localparam NUM_SEL = 18;
+  localparam LOST_W = 3;
 
   input wire clk;
   input wire rst_n;
@@ -37,15 +58,34 @@ module slv_host_chk (
   input wire [SLV_NUM_IRQ-1:0] host_irq_mask_q;
   input wire [SLV_ALLOC_CNT_W-1:0] host_alloc_count_q;
   input wire [SLV_ATABLE_W-1:0] host_act_table;
+  input wire s_apb_pwrite;
+  input wire [SLV_APB_AW-1:0] s_apb_paddr;
+  input wire host_access;
+  input wire [NUM_SEL-1:0] host_sel_d;
+  input wire [NUM_SEL-1:0] host_sel_q;
+  input wire [SLV_ST_WORD_W-1:0] host_word_q;
+  input wire host_st_ack;
+  input wire host_pop;
+  input wire [SLV_LOG_NUM_KIND-1:0] host_log_valid;
+  input wire [SLV_ELS_LEVEL_W-1:0] host_log_level;
+  input wire [LOST_W-1:0] host_log_kept;
+  input wire [LOST_W-1:0] host_log_lost;
+  input wire host_log_popped;
+  input wire [SLV_TIME_W-1:0] host_head_time;
+  input wire host_evlog_lost_q;
 
   // checks arm at the first reset, because the state before it is random
-  reg chk_armed_q = 1'b0;
+  wire chk_armed_q;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      chk_armed_q <= 1'b1;
-    end
-  end
+  slv_chk_arm u_arm (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .armed   (chk_armed_q),
+      .released()
+  );
+
+  wire [LOST_W-1:0] arrivals = $countones(host_log_valid);
+  wire [SLV_ELS_LEVEL_W-1:0] level_after = host_log_level + host_log_kept - host_log_popped;
 
   // apb requester behaviour
   a_enable_needs_select :
@@ -77,6 +117,49 @@ module slv_host_chk (
 
   a_count_in_range :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) host_alloc_count_q <= SLV_NUM_ALLOC);
+
+  // registered decode
+  a_decode_at_access :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+      host_access |-> host_sel_q == host_sel_d && host_word_q == s_apb_paddr[9:2]);
+
+  a_decode_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) $onehot0(host_sel_q));
+
+  a_stats_ack_in_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+      host_st_ack |-> host_access && s_apb_pwrite && !s_apb_pslverr);
+
+  // event log
+  a_log_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) host_log_level <= SLV_LOG_DEPTH);
+
+  a_log_level_tracks :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) host_log_level == $past(
+      level_after
+  ));
+
+  a_log_pop_present :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+      host_log_popped == (host_pop && host_log_level != 0));
+
+  a_log_all_counted :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+      arrivals == host_log_kept + host_log_lost);
+
+  a_log_lost_only_full :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+      host_log_lost != 0 |-> level_after == SLV_LOG_DEPTH);
+
+  a_log_lost_flag :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+      host_log_lost != 0 |=> host_evlog_lost_q && host_irq_status_q[SLV_IRQ_EVLOG_LOST]);
+
+  a_log_stamps_monotone :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+      host_log_popped && host_log_level > 1 |=> host_head_time >= $past(
+      host_head_time
+  ));
 
   // every active entry passed validation
   genvar entry_idx;
@@ -117,5 +200,20 @@ bind slv_host slv_host_chk u_host_chk (
     .host_irq_status_q (host_irq_status_q),
     .host_irq_mask_q   (host_irq_mask_q),
     .host_alloc_count_q(host_alloc_count_q),
-    .host_act_table    (host_act_table)
+    .host_act_table    (host_act_table),
+    .s_apb_pwrite      (s_apb_pwrite),
+    .s_apb_paddr       (s_apb_paddr),
+    .host_access       (host_access),
+    .host_sel_d        (host_sel_d),
+    .host_sel_q        (host_sel_q),
+    .host_word_q       (host_word_q),
+    .host_st_ack       (host_st_ack),
+    .host_pop          (host_pop),
+    .host_log_valid    (host_log_valid),
+    .host_log_level    (host_log_level),
+    .host_log_kept     (host_log_kept),
+    .host_log_lost     (host_log_lost),
+    .host_log_popped   (host_log_popped),
+    .host_head_time    (host_head_time),
+    .host_evlog_lost_q (host_evlog_lost_q)
 );

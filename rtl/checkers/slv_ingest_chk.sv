@@ -1,3 +1,5 @@
+`include "../checkers/slv_chk_arm.sv"
+
 module slv_ingest_chk (
     clk,
     rst_n,
@@ -61,28 +63,19 @@ module slv_ingest_chk (
   localparam SC_LAST = SLV_NUM_SC - 1;
   localparam TILE_LAST = SLV_NUM_TILE - 1;
 
-  // the assertions arm one cycle after the first reset, because a random initial state
-  // may show an unreset design that no reset edge has yet cleared
-  reg armed_q;
-  reg reset_seen_q;
+  // checks start one edge after the first reset ends
+  wire chk_released;
 
-  initial begin
-    armed_q      = 1'b0;
-    reset_seen_q = 1'b0;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      armed_q      <= 1'b0;
-      reset_seen_q <= 1'b1;
-    end else begin
-      armed_q <= reset_seen_q;
-    end
-  end
+  slv_chk_arm u_arm (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .armed   (),
+      .released(chk_released)
+  );
 
   // stream rules on the input
   a_re_hold :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!chk_released)
       s_re_tvalid && !s_re_tready |=> s_re_tvalid && $stable(
       s_re_tdata
   ) && $stable(
@@ -92,62 +85,62 @@ module slv_ingest_chk (
   ));
 
   a_re_guard :
-  assert property (@(posedge clk) disable iff (!armed_q) !port_en |-> !s_re_tready);
+  assert property (@(posedge clk) disable iff (!chk_released) !port_en |-> !s_re_tready);
 
   a_commit_quiet :
-  assert property (@(posedge clk) disable iff (!armed_q) tm_commit |-> !s_re_tready && !ing_issue);
+  assert property (@(posedge clk) disable iff (!chk_released) tm_commit |-> !s_re_tready && !ing_issue);
 
   // issue rules
   a_issue_allowed :
-  assert property (@(posedge clk) disable iff (!armed_q) ing_issue |-> dsp_can_issue && ing_desc_ok_q);
+  assert property (@(posedge clk) disable iff (!chk_released) ing_issue |-> dsp_can_issue && ing_desc_ok_q);
 
   a_issue_source :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!chk_released)
       ing_issue |-> (s_re_tvalid && s_re_tready && ing_in_sym_q && ing_sc_q[1:0] == 2'd3)
       || ing_erase_q);
 
   a_issue_per_tile :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!chk_released)
       s_re_tvalid && s_re_tready && ing_in_sym_q && ing_sc_q[1:0] == 2'd3 && ing_pl_hit_q
       |-> ing_issue);
 
   a_erase_no_beat :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!chk_released)
       ing_erase_issue |-> !(s_re_tvalid && s_re_tready));
 
   a_issue_fields :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!chk_released)
       ing_issue |-> ing_tile_desc[SLV_TD_TILE_LSB+:SLV_TILE_W] <= TILE_LAST
       && ing_tile_desc[SLV_TD_VMASK_LSB+:SLV_TILE_VEC] != 0);
 
   a_erased_event :
-  assert property (@(posedge clk) disable iff (!armed_q) ing_ev_erased |-> $past(ing_issue));
+  assert property (@(posedge clk) disable iff (!chk_released) ing_ev_erased |-> $past(ing_issue));
 
   // the plan and the descriptor are ready before a completing beat can arrive
   a_plan_in_time :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!chk_released)
       s_re_tvalid && ing_in_sym_q && ing_sc_q[1:0] == 2'd3 && s_re_tuser == ing_sym_q
       |-> ing_plan_ok_q && (!ing_pl_hit_q || ing_desc_ok_q));
 
   a_desc_stable :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!chk_released)
       ing_desc_ok_q && !ing_issue && !ing_early_end |=> $stable(
       ing_tile_desc
   ));
 
   a_y_held :
-  assert property (@(posedge clk) disable iff (!armed_q) !ing_issue |=> $stable(ing_tile_y));
+  assert property (@(posedge clk) disable iff (!chk_released) !ing_issue |=> $stable(ing_tile_y));
 
   // framing state
   a_modes :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!chk_released)
       !(ing_in_sym_q && ing_erase_q) && !(ing_resync_q && (ing_in_sym_q || ing_erase_q)));
 
   a_count_range :
-  assert property (@(posedge clk) disable iff (!armed_q) ing_in_sym_q |-> ing_sc_q <= SC_LAST);
+  assert property (@(posedge clk) disable iff (!chk_released) ing_in_sym_q |-> ing_sc_q <= SC_LAST);
 
   a_commit_between :
-  assert property (@(posedge clk) disable iff (!armed_q)
+  assert property (@(posedge clk) disable iff (!chk_released)
       ing_commit_ok |-> !ing_in_sym_q && !ing_erase_q);
 
 endmodule

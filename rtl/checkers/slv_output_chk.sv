@@ -1,3 +1,5 @@
+`include "../checkers/slv_chk_arm.sv"
+
 module slv_output_chk #(
     parameter int LLR_LAT = 156,
     parameter int FIFO_BEATS = 128,
@@ -33,17 +35,19 @@ module slv_output_chk #(
     input logic [SIDE_AW:0] side_wr_ptr_q,
     input logic [SIDE_AW:0] side_rd_ptr_q,
     input logic [SIDE_AW:0] side_pop_ptr_q,
-    input logic [      3:0] lane_queue_used [3]
+    input logic [      3:0] lane_queue_used   [3],
+    input logic             out_ev_late_output
 );
 
-  // checks arm at the first reset, because the state before it is random
-  reg chk_armed_q = 1'b0;
+  // checks start at the first reset
+  wire chk_armed;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      chk_armed_q <= 1'b1;
-    end
-  end
+  slv_chk_arm u_arm (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .armed   (chk_armed),
+      .released()
+  );
 
   // counted from the schedule queue write, two cycles after the lane start
   localparam int LAST_WRITE_AGE = LLR_LAT + 30 + 3 - 2;
@@ -61,65 +65,65 @@ module slv_output_chk #(
 
   // llr stream handshake
   a_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed)
       m_llr_tvalid && !m_llr_tready |=> m_llr_tvalid);
 
   a_data_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) m_llr_tvalid && !m_llr_tready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) m_llr_tvalid && !m_llr_tready |=> $stable(
       {m_llr_tdata, m_llr_tkeep, m_llr_tlast, m_llr_tuser}
   ));
 
   a_port_guard :
-  assert property (@(posedge clk) disable iff (!chk_armed_q) !port_en |-> !m_llr_tvalid);
+  assert property (@(posedge clk) disable iff (!chk_armed) !port_en |-> !m_llr_tvalid);
 
   a_keep_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed)
       m_llr_tvalid |-> m_llr_tkeep[0] && ((m_llr_tkeep & (m_llr_tkeep + 16'd1)) == 16'd0));
 
   // fifo and side queue bounds
   a_fifo_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) int'(fifo_used) <= FIFO_BEATS);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) int'(fifo_used) <= FIFO_BEATS);
 
   a_fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) beat_valid_q |-> int'(fifo_used) < FIFO_BEATS);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) beat_valid_q |-> int'(fifo_used) < FIFO_BEATS);
 
   a_fifo_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) fifo_re |-> fifo_used != 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) fifo_re |-> fifo_used != 0);
 
   a_side_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) int'(side_used) <= SIDE_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) int'(side_used) <= SIDE_DEPTH);
 
   a_side_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) side_push |-> int'(side_used) < SIDE_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) side_push |-> int'(side_used) < SIDE_DEPTH);
 
   a_side_read_ready :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) fifo_re |-> side_unread != 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) fifo_re |-> side_unread != 0);
 
   a_side_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) out_tile_ret |-> side_used != 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) out_tile_ret |-> side_used != 0);
 
   a_sched_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) sched_push |-> int'(sched_used) < SIDE_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) sched_push |-> int'(sched_used) < SIDE_DEPTH);
 
   for (genvar lane = 0; lane < 3; lane++) begin : g_lane
     a_lane_queue_bound :
-    assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) int'(lane_queue_used[lane]) <= LANE_QUEUE_DEPTH);
+    assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) int'(lane_queue_used[lane]) <= LANE_QUEUE_DEPTH);
 
     // lanes flag every vector of a tile, padded ones included
     a_llr_on_schedule :
-    assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+    assert property (@(posedge clk) disable iff (!rst_n || !chk_armed)
         lane_llr_valid[lane] == |lane_capture[lane*4+:4]);
   end
 
   // windows in order and at a fixed offset
   a_start_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) $onehot0(dsp_lane_start));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) $onehot0(dsp_lane_start));
 
   a_window_disjoint :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) win_go |-> !win_more);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) win_go |-> !win_more);
 
   a_last_write_offset :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed)
       sched_push && sched_push_beats != 4'd0 |-> ##LAST_WRITE_AGE
       beat_valid_q && $past(
       win_valid_q && !win_more, 2
@@ -128,10 +132,16 @@ module slv_output_chk #(
   // the delay line is as long as the lane and exists only in simulation
   /* verilator lint_off TICKCOUNT */
   a_last_write_origin :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) win_valid_q && !win_more |-> ##2 $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) win_valid_q && !win_more |-> ##2 $past(
       sched_push, LAST_WRITE_AGE
   ));
   /* verilator lint_on TICKCOUNT */
+
+  // late output only for a taken TLAST beat
+  a_late_needs_tlast :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) out_ev_late_output |-> $past(
+      m_llr_tvalid && m_llr_tready && m_llr_tlast
+  ));
 
 endmodule
 
@@ -176,5 +186,6 @@ bind slv_output slv_output_chk #(
         g_lane[1].u_lane.out_lane_wr_ptr_q - g_lane[1].u_lane.out_lane_rd_ptr_q,
         g_lane[2].u_lane.out_lane_wr_ptr_q - g_lane[2].u_lane.out_lane_rd_ptr_q
     }
-    )
+    ),
+    .out_ev_late_output(out_ev_late_output)
 );

@@ -1,3 +1,5 @@
+`include "../checkers/slv_chk_arm.sv"
+
 // disable iff samples the reset that the design uses asynchronously
 /* verilator lint_off SYNCASYNCNET */
 module slv_timing_chk (
@@ -16,10 +18,14 @@ module slv_timing_chk (
     tm_strobe_seen,
     tm_wr_slot,
     tm_wr_retag,
-    tm_ev_slot_skipped
+    tm_ev_slot_skipped,
+    tm_cycle,
+    tm_cycle_ts,
+    ing_ts_sym
 );
 
   `include "slv_params.vh"
+  `include "slv_events.vh"
 
   input wire clk;
   input wire rst_n;
@@ -37,15 +43,19 @@ module slv_timing_chk (
   input wire [SLV_SLOT_W-1:0] tm_wr_slot;
   input wire tm_wr_retag;
   input wire tm_ev_slot_skipped;
+  input wire [SLV_CYCLE_W-1:0] tm_cycle;
+  input wire [SLV_CYCLE_W-1:0] tm_cycle_ts;
+  input wire [SLV_SYM_W-1:0] ing_ts_sym;
 
   // checks arm at the first reset, because the state before it is random
-  reg chk_armed_q = 1'b0;
+  wire chk_armed_q;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      chk_armed_q <= 1'b1;
-    end
-  end
+  slv_chk_arm u_arm (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .armed   (chk_armed_q),
+      .released()
+  );
 
   // input pulses
   a_slot_strobe_pulse :
@@ -78,7 +88,11 @@ module slv_timing_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) tm_commit |=> !tm_pend_valid && tm_act_valid);
 
   a_pending_from_capture :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) $rose(tm_pend_valid) |-> $past(tm_capture));
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) $rose(
+      tm_pend_valid
+  ) |-> $past(
+      tm_capture
+  ));
 
   a_active_stays :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) !$fell(tm_act_valid));
@@ -112,6 +126,29 @@ module slv_timing_chk (
   a_load_pulse :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) host_slot_load |=> !host_slot_load);
 
+  // cycle count and cycle stamps
+  a_cycle_counts :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) $past(
+      rst_n
+  ) |-> tm_cycle == $past(
+      tm_cycle
+  ) + 1'b1);
+
+  a_slot_cycle_stamp :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+      slot_strobe ##1 ing_ts_sym == {SLV_SYM_W{1'b0}} |-> tm_cycle_ts == $past(
+      tm_cycle
+  ));
+
+  a_stamp_not_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+      ing_ts_sym < SLV_NUM_SYM && !slot_strobe && !symbol_strobe |=>
+      $past(
+      ing_ts_sym
+  ) != ing_ts_sym || $stable(
+      tm_cycle_ts
+  ));
+
 endmodule
 
 bind slv_timing slv_timing_chk u_timing_chk (
@@ -130,5 +167,8 @@ bind slv_timing slv_timing_chk u_timing_chk (
     .tm_strobe_seen    (tm_strobe_seen),
     .tm_wr_slot        (tm_wr_slot),
     .tm_wr_retag       (tm_wr_retag),
-    .tm_ev_slot_skipped(tm_ev_slot_skipped)
+    .tm_ev_slot_skipped(tm_ev_slot_skipped),
+    .tm_cycle          (tm_cycle),
+    .tm_cycle_ts       (tm_cycle_ts),
+    .ing_ts_sym        (ing_ts_sym)
 );

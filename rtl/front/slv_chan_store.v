@@ -17,7 +17,9 @@ module slv_chan_store (
     dsp_cs_rd,
     dsp_cs_tile,
     cs_h,
-    cs_ev_late_chan
+    cs_ev_late_chan,
+    cs_ev_alloc,
+    cs_ev_slot
 );
 
   // the shared parameter files are larger than this unit needs
@@ -45,6 +47,8 @@ module slv_chan_store (
   input wire [SLV_TILE_W-1:0] dsp_cs_tile;
   output wire [SLV_H_W-1:0] cs_h;
   output reg cs_ev_late_chan;
+  output reg [SLV_ALLOC_W-1:0] cs_ev_alloc;
+  output reg [SLV_SLOT_W-1:0] cs_ev_slot;
 
   localparam NUM_BANK = 2;
   localparam NUM_DEPTH = 4;
@@ -128,8 +132,12 @@ module slv_chan_store (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cs_ev_late_chan <= 1'b0;
+      cs_ev_alloc     <= {SLV_ALLOC_W{1'b0}};
+      cs_ev_slot      <= {SLV_SLOT_W{1'b0}};
     end else begin
       cs_ev_late_chan <= cs_accept && cs_in_pkt && cs_late && (cs_user_sop || !cs_late_seen_q);
+      cs_ev_alloc     <= cs_user_alloc;
+      cs_ev_slot      <= cs_user_slot;
     end
   end
 

@@ -7,6 +7,7 @@ module slv_ingest (
     s_re_tdata,
     s_re_tlast,
     s_re_tuser,
+    slot_strobe,
     symbol_strobe,
     tm_act_valid,
     tm_pend_valid,
@@ -16,6 +17,9 @@ module slv_ingest (
     ing_commit_ok,
     ing_ts_sym,
     tm_ts,
+    tm_cycle,
+    tm_cycle_ts,
+    host_in_deadline,
     host_act_table,
     ing_cs_tile,
     ing_cs_alloc,
@@ -28,7 +32,13 @@ module slv_ingest (
     ing_ev_tlast_missing,
     ing_ev_early_end,
     ing_ev_sym_seq,
-    ing_ev_erased
+    ing_ev_erased,
+    ing_ev_sym,
+    ing_ev_slot,
+    ing_ev_late_input,
+    ing_ev_li_cause,
+    ing_ev_li_sym,
+    ing_ev_li_slot
 );
 
   // the shared parameter files are larger than this unit needs
@@ -36,6 +46,8 @@ module slv_ingest (
   `include "slv_params.vh"
   `include "slv_alloc.vh"
   `include "slv_tile_desc.vh"
+  `include "slv_events.vh"
+  `include "slv_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
@@ -46,6 +58,7 @@ module slv_ingest (
   input wire [SLV_AXIS_W-1:0] s_re_tdata;
   input wire s_re_tlast;
   input wire [SLV_SYM_W-1:0] s_re_tuser;
+  input wire slot_strobe;
   input wire symbol_strobe;
   input wire tm_act_valid;
   input wire tm_pend_valid;
@@ -55,6 +68,9 @@ module slv_ingest (
   output wire ing_commit_ok;
   output wire [SLV_SYM_W-1:0] ing_ts_sym;
   input wire [SLV_TIME_W-1:0] tm_ts;
+  input wire [SLV_CYCLE_W-1:0] tm_cycle;
+  input wire [SLV_CYCLE_W-1:0] tm_cycle_ts;
+  input wire [SLV_IN_DEADLINE_W-1:0] host_in_deadline;
   input wire [SLV_ATABLE_W-1:0] host_act_table;
   output wire [SLV_TILE_W-1:0] ing_cs_tile;
   output wire [SLV_ALLOC_W-1:0] ing_cs_alloc;
@@ -68,6 +84,12 @@ module slv_ingest (
   output reg ing_ev_early_end;
   output reg ing_ev_sym_seq;
   output reg ing_ev_erased;
+  output reg [SLV_SYM_W-1:0] ing_ev_sym;
+  output reg [SLV_SLOT_W-1:0] ing_ev_slot;
+  output reg ing_ev_late_input;
+  output reg ing_ev_li_cause;
+  output reg [SLV_SYM_W-1:0] ing_ev_li_sym;
+  output reg [SLV_SLOT_W-1:0] ing_ev_li_slot;
 
   localparam POS_W = 2;
   localparam [POS_W-1:0] POS_LAST = 2'd3;
@@ -381,8 +403,9 @@ module slv_ingest (
   end
 
   // symbol timestamp
-  reg                  ing_time_go_q;
-  reg [SLV_TIME_W-1:0] ing_time_q;
+  reg                   ing_time_go_q;
+  reg [ SLV_TIME_W-1:0] ing_time_q;
+  reg [SLV_CYCLE_W-1:0] ing_cycle_q;
 
   assign ing_ts_sym = ing_sym_q;
 
@@ -396,7 +419,8 @@ module slv_ingest (
 
   always @(posedge clk) begin
     if (ing_time_go_q) begin
-      ing_time_q <= tm_ts;
+      ing_time_q  <= tm_ts;
+      ing_cycle_q <= tm_cycle_ts;
     end
   end
 
@@ -423,6 +447,7 @@ module slv_ingest (
       ing_desc_q[SLV_TD_TIME_LSB+:SLV_TIME_W]         <= ing_time_q;
       ing_desc_q[SLV_TD_ERASE_LSB]                    <= ing_erase_q || !cs_tile_valid;
       ing_desc_q[SLV_TD_DEADLINE_LSB+:SLV_DEADLINE_W] <= ent_deadline[ing_pl_alloc_q];
+      ing_desc_q[SLV_TD_CYCLE_LSB+:SLV_TD_CYCLE_W]    <= ing_cycle_q;
       ing_desc_q[SLV_TD_TILE_LSB+:SLV_TILE_W]         <= ing_pl_tile_q;
     end
   end
@@ -459,11 +484,77 @@ module slv_ingest (
       ing_ev_early_end     <= 1'b0;
       ing_ev_sym_seq       <= 1'b0;
       ing_ev_erased        <= 1'b0;
+      ing_ev_sym           <= {SLV_SYM_W{1'b0}};
+      ing_ev_slot          <= {SLV_SLOT_W{1'b0}};
     end else begin
       ing_ev_tlast_missing <= ing_end_count && !s_re_tlast;
       ing_ev_early_end     <= ing_early_end;
       ing_ev_sym_seq       <= ing_start && (ing_user_sym != ing_seq_sym);
       ing_ev_erased        <= ing_issue && ing_desc_q[SLV_TD_ERASE_LSB];
+      ing_ev_sym           <= ing_start ? ing_user_sym : ing_sym_q;
+      ing_ev_slot          <= tm_act_slot;
+    end
+  end
+
+  // late input
+  wire ing_checked_user = ing_user_sym <= SYM_LAST;
+  wire ing_checked_sym = ing_sym_q <= SYM_LAST;
+  wire ing_busy = ing_in_sym_q || (ing_erase_q && ing_any);
+  wire ing_strobe_now = slot_strobe || symbol_strobe;
+  wire ing_li_late0;
+
+  reg ing_li1_start_q;
+  reg ing_li1_busy_q;
+  reg [SLV_SYM_W-1:0] ing_li1_sym_q;
+  reg [SLV_SLOT_W-1:0] ing_li1_slot_q;
+  reg [SLV_CYCLE_W-1:0] ing_li1_cycle_q;
+  reg ing_li2_start_q;
+  reg ing_li2_busy_q;
+  reg [SLV_SYM_W-1:0] ing_li2_sym_q;
+  reg [SLV_SLOT_W-1:0] ing_li2_slot_q;
+  reg [SLV_CYCLE_W-1:0] ing_li2_elapsed_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_li1_start_q <= 1'b0;
+      ing_li1_busy_q <= 1'b0;
+      ing_li1_sym_q <= {SLV_SYM_W{1'b0}};
+      ing_li1_slot_q <= {SLV_SLOT_W{1'b0}};
+      ing_li1_cycle_q <= {SLV_CYCLE_W{1'b0}};
+      ing_li2_start_q <= 1'b0;
+      ing_li2_busy_q <= 1'b0;
+      ing_li2_sym_q <= {SLV_SYM_W{1'b0}};
+      ing_li2_slot_q <= {SLV_SLOT_W{1'b0}};
+      ing_li2_elapsed_q <= {SLV_CYCLE_W{1'b0}};
+    end else begin
+      ing_li1_start_q <= ing_start && ing_checked_user;
+      ing_li1_busy_q <= ing_strobe_now && ing_busy && ing_checked_sym;
+      ing_li1_sym_q <= ing_start ? ing_user_sym : ing_sym_q;
+      ing_li1_slot_q <= tm_act_slot;
+      ing_li1_cycle_q <= tm_cycle;
+      ing_li2_start_q <= ing_li1_start_q;
+      ing_li2_busy_q <= ing_li1_busy_q;
+      ing_li2_sym_q <= ing_li1_sym_q;
+      ing_li2_slot_q <= ing_li1_slot_q;
+      // tm_cycle_ts is the stamp of ing_sym_q, the symbol just started
+      ing_li2_elapsed_q <= ing_li1_cycle_q - tm_cycle_ts;
+    end
+  end
+
+  assign ing_li_late0 = ing_li2_start_q &&
+      (ing_li2_elapsed_q > {{(SLV_CYCLE_W - SLV_IN_DEADLINE_W) {1'b0}}, host_in_deadline});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_ev_late_input <= 1'b0;
+      ing_ev_li_cause   <= 1'b0;
+      ing_ev_li_sym     <= {SLV_SYM_W{1'b0}};
+      ing_ev_li_slot    <= {SLV_SLOT_W{1'b0}};
+    end else begin
+      ing_ev_late_input <= ing_li_late0 || ing_li2_busy_q;
+      ing_ev_li_cause   <= ing_li2_busy_q;
+      ing_ev_li_sym     <= ing_li2_sym_q;
+      ing_ev_li_slot    <= ing_li2_slot_q;
     end
   end
 

@@ -19,12 +19,15 @@ module slv_timing (
     tm_strobe_seen,
     ing_ts_sym,
     tm_ts,
+    tm_cycle,
+    tm_cycle_ts,
     tm_wr_slot,
     tm_wr_retag,
     tm_ev_slot_skipped
 );
 
   `include "slv_params.vh"
+  `include "slv_events.vh"
 
   input wire clk;
   input wire rst_n;
@@ -49,6 +52,8 @@ module slv_timing (
   output wire [SLV_NUM_SYM-1:0] tm_strobe_seen;
   input wire [SLV_SYM_W-1:0] ing_ts_sym;
   output wire [SLV_TIME_W-1:0] tm_ts;
+  output wire [SLV_CYCLE_W-1:0] tm_cycle;
+  output wire [SLV_CYCLE_W-1:0] tm_cycle_ts;
   output wire [SLV_SLOT_W-1:0] tm_wr_slot;
   output wire tm_wr_retag;
   output wire tm_ev_slot_skipped;
@@ -56,19 +61,21 @@ module slv_timing (
   localparam [SLV_SYM_W-1:0] TM_SYM_NONE = SLV_NUM_SYM;
   localparam [SLV_SYM_W-1:0] TM_SYM_FIRST = 1;
 
-  reg                               tm_capture_q;
-  reg                               tm_pend_valid_q;
-  reg                               tm_act_valid_q;
-  reg                               tm_deferred_q;
-  reg  [            SLV_SLOT_W-1:0] tm_slot_next_q;
-  reg  [            SLV_SLOT_W-1:0] tm_pend_slot_q;
-  reg  [            SLV_SLOT_W-1:0] tm_act_slot_q;
-  reg  [           SLV_NUM_SYM-1:0] tm_seen_q;
-  reg  [             SLV_SYM_W-1:0] tm_sym_next_q;
-  wire                              tm_commit_now;
-  wire                              tm_sym_take;
-  wire [SLV_NUM_SYM*SLV_TIME_W-1:0] tm_stamps;
-  wire [           SLV_NUM_SYM-1:0] tm_ts_hit;
+  reg                                tm_capture_q;
+  reg                                tm_pend_valid_q;
+  reg                                tm_act_valid_q;
+  reg                                tm_deferred_q;
+  reg  [             SLV_SLOT_W-1:0] tm_slot_next_q;
+  reg  [             SLV_SLOT_W-1:0] tm_pend_slot_q;
+  reg  [             SLV_SLOT_W-1:0] tm_act_slot_q;
+  reg  [            SLV_NUM_SYM-1:0] tm_seen_q;
+  reg  [              SLV_SYM_W-1:0] tm_sym_next_q;
+  reg  [            SLV_CYCLE_W-1:0] tm_cycle_q;
+  wire                               tm_commit_now;
+  wire                               tm_sym_take;
+  wire [ SLV_NUM_SYM*SLV_TIME_W-1:0] tm_stamps;
+  wire [SLV_NUM_SYM*SLV_CYCLE_W-1:0] tm_cycle_stamps;
+  wire [            SLV_NUM_SYM-1:0] tm_ts_hit;
 
   // capture one cycle after the slot strobe
   always @(posedge clk or negedge rst_n) begin
@@ -137,13 +144,23 @@ module slv_timing (
     end
   end
 
+  // free-running cycle count for the deadline checks
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tm_cycle_q <= {SLV_CYCLE_W{1'b0}};
+    end else begin
+      tm_cycle_q <= tm_cycle_q + 1'b1;
+    end
+  end
+
   // symbol timestamps
   genvar sym_idx;
   generate
     for (sym_idx = 0; sym_idx < SLV_NUM_SYM; sym_idx = sym_idx + 1) begin : g_ts
       localparam [SLV_SYM_W-1:0] SYM_CODE = sym_idx;
-      reg  [SLV_TIME_W-1:0] stamp_q;
-      wire                  stamp_we;
+      reg  [ SLV_TIME_W-1:0] stamp_q;
+      reg  [SLV_CYCLE_W-1:0] cycle_q;
+      wire                   stamp_we;
 
       if (sym_idx == 0) begin : g_first
         assign stamp_we = slot_strobe;
@@ -157,19 +174,32 @@ module slv_timing (
         end
       end
 
+      // the cycle stamp decides events, so it is reset
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cycle_q <= {SLV_CYCLE_W{1'b0}};
+        end else if (stamp_we) begin
+          cycle_q <= tm_cycle_q;
+        end
+      end
+
       assign tm_stamps[sym_idx*SLV_TIME_W+:SLV_TIME_W] = stamp_q;
+      assign tm_cycle_stamps[sym_idx*SLV_CYCLE_W+:SLV_CYCLE_W] = cycle_q;
       assign tm_ts_hit[sym_idx] = ing_ts_sym == SYM_CODE;
     end
   endgenerate
 
-  reg     [SLV_TIME_W-1:0] tm_ts_mux;
-  integer                  ts_idx;
+  reg     [ SLV_TIME_W-1:0] tm_ts_mux;
+  reg     [SLV_CYCLE_W-1:0] tm_cycle_ts_mux;
+  integer                   ts_idx;
 
   always @(*) begin
     tm_ts_mux = {SLV_TIME_W{1'b0}};
+    tm_cycle_ts_mux = {SLV_CYCLE_W{1'b0}};
     for (ts_idx = 0; ts_idx < SLV_NUM_SYM; ts_idx = ts_idx + 1) begin
       if (tm_ts_hit[ts_idx]) begin
         tm_ts_mux = tm_stamps[ts_idx*SLV_TIME_W+:SLV_TIME_W];
+        tm_cycle_ts_mux = tm_cycle_stamps[ts_idx*SLV_CYCLE_W+:SLV_CYCLE_W];
       end
     end
   end
@@ -184,6 +214,8 @@ module slv_timing (
   assign tm_pend_slot = tm_pend_slot_q;
   assign tm_act_slot = tm_act_slot_q;
   assign tm_ts = tm_ts_mux;
+  assign tm_cycle = tm_cycle_q;
+  assign tm_cycle_ts = tm_cycle_ts_mux;
   assign tm_ev_slot_skipped = tm_capture_q && tm_pend_valid_q;
 
   // a later slot strobe has been seen once the capture starts

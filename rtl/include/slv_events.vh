@@ -22,6 +22,19 @@ localparam [SLV_LOG_KIND_W-1:0] SLV_LOG_TLAST_MISSING = 4'd5;
 localparam [SLV_LOG_KIND_W-1:0] SLV_LOG_EARLY_END = 4'd6;
 localparam [SLV_LOG_KIND_W-1:0] SLV_LOG_SYM_SEQ = 4'd7;
 localparam SLV_LOG_DEPTH = 16;
+localparam SLV_LOG_NUM_KIND = 7;
+
+// stored record: word 0 bits 23:0, then the rnti
+localparam SLV_LR_WORD0_W = 24;
+localparam SLV_LR_RNTI_LSB = SLV_LR_WORD0_W;
+localparam SLV_LR_W = SLV_LR_RNTI_LSB + SLV_RNTI_W;
+
+// cycles from an event's condition to its pulse at the host
+localparam SLV_EV_LAT = 1;
+localparam SLV_EV_LI_LAT = 3;
+
+// cycles from a condition to the cycle in which its record enters the log
+localparam SLV_EVLOG_LAT = 3;
 
 // cycles between a symbol strobe and a deadline check, modulo 2^32
 localparam SLV_CYCLE_W = 32;

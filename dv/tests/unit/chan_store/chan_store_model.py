@@ -34,6 +34,7 @@ class ChanStoreModel:
         self.data = [{}, {}]
         self.nrec = [{}, {}]
         self.late_events = 0
+        self.late_records = []
         self.retag_rows = []
         self.in_packet = False
         self.row = 0
@@ -72,6 +73,7 @@ class ChanStoreModel:
         eligible = not late and not self.over
         if late and not self.late_seen:
             self.late_events += 1
+            self.late_records.append((field(tuser, ALLOC_LSB, ALLOC_W), field(tuser, SLOT_LSB, SLOT_W)))
             self.late_seen = True
         if sop and eligible:
             self.nrec[self.wr][field(tuser, ALLOC_LSB, ALLOC_W)] = nrec_model.nrec_word(field(tuser, NVAR_LSB, NVAR_W))

@@ -39,6 +39,7 @@ class ChanBench:
         self.read_checks = {}
         self.read_count = 0
         self.late_pulses = 0
+        self.late_records = []
         self.port_en = 0
         self.rst_n = 0
         self.port_en_cycle = 0
@@ -137,6 +138,8 @@ class ChanBench:
             if retag:
                 self.log.append(("retag",))
             self.late_pulses += int(dut.cs_ev_late_chan.value)
+            if int(dut.cs_ev_late_chan.value):
+                self.late_records.append((int(dut.cs_ev_alloc.value), int(dut.cs_ev_slot.value)))
 
             # results
             if self.prev_lookup is not None:
@@ -247,6 +250,7 @@ async def write_and_read(dut):
     assert valid == 5 + 20 + 2 + 200 + 300
     assert bench.model.late_events == 2
     assert bench.late_pulses == 2
+    assert bench.late_records == bench.model.late_records == [(2, (slot - 1) % 256), (5, (slot - 100) % 256)]
     assert bench.read_count == valid
 
 
@@ -321,6 +325,7 @@ async def commit_mid_packet(dut):
     assert 0 < valid < 30
     assert bench.model.late_events == 1
     assert bench.late_pulses == 1
+    assert bench.late_records == bench.model.late_records
 
 
 @cocotb.test()

@@ -33,6 +33,9 @@ MASK32 = (1 << 32) - 1
 NUM_ALLOC = P["SLV_NUM_ALLOC"]
 NUM_CNT = P["SLV_NUM_CNT"]
 NUM_IRQ = P["SLV_NUM_IRQ"]
+LOG_DEPTH = P["SLV_LOG_DEPTH"]
+EVLOG_LAT = P["SLV_EVLOG_LAT"]
+STATS_WORDS = NUM_ALLOC * P["SLV_ST_WORDS_PER_ALLOC"]
 
 # descriptor fields: name, word, lsb in the word, width, lsb in a table entry
 FIELDS = [
@@ -59,6 +62,8 @@ EVENT_COUNTER = {
     P["SLV_EV_SYM_SEQ"]: P["SLV_CNT_SYM_SEQ"],
     P["SLV_EV_ERASED_TILE"]: P["SLV_CNT_ERASED_TILE"],
     P["SLV_EV_TILE_ISSUED"]: P["SLV_CNT_TILE_ISSUED"],
+    P["SLV_EV_LATE_INPUT"]: P["SLV_CNT_LATE_INPUT"],
+    P["SLV_EV_LATE_OUTPUT"]: P["SLV_CNT_LATE_OUTPUT"],
 }
 EVENT_IRQ = {
     P["SLV_EV_SLOT_SKIPPED"]: P["SLV_IRQ_SLOT_SKIPPED"],
@@ -67,7 +72,42 @@ EVENT_IRQ = {
     P["SLV_EV_EARLY_END"]: P["SLV_IRQ_FRAMING"],
     P["SLV_EV_SYM_SEQ"]: P["SLV_IRQ_FRAMING"],
     P["SLV_EV_ERASED_TILE"]: P["SLV_IRQ_ERASED_TILE"],
+    P["SLV_EV_LATE_INPUT"]: P["SLV_IRQ_LATE_INPUT"],
+    P["SLV_EV_LATE_OUTPUT"]: P["SLV_IRQ_LATE_OUTPUT"],
 }
+
+# logged kinds: event pulse, kind, cycles from the condition to the pulse, fields taken from the inputs
+LOGGED = [
+    (P["SLV_EV_LATE_INPUT"], P["SLV_LOG_LATE_INPUT"], P["SLV_EV_LI_LAT"],
+     dict(cause="ing_ev_li_cause", sym="ing_ev_li_sym", slot="ing_ev_li_slot")),
+    (P["SLV_EV_LATE_OUTPUT"], P["SLV_LOG_LATE_OUTPUT"], P["SLV_EV_LAT"],
+     dict(alloc="out_ev_alloc", rnti="out_ev_rnti", slot="out_ev_slot", sym="out_ev_sym")),
+    (P["SLV_EV_SLOT_SKIPPED"], P["SLV_LOG_SLOT_SKIPPED"], P["SLV_EV_LAT"], dict(slot="tm_pend_slot")),
+    (P["SLV_EV_LATE_CHAN"], P["SLV_LOG_LATE_CHAN"], P["SLV_EV_LAT"], dict(alloc="cs_ev_alloc", slot="cs_ev_slot")),
+    (P["SLV_EV_TLAST_MISSING"], P["SLV_LOG_TLAST_MISSING"], P["SLV_EV_LAT"],
+     dict(sym="ing_ev_sym", slot="ing_ev_slot")),
+    (P["SLV_EV_EARLY_END"], P["SLV_LOG_EARLY_END"], P["SLV_EV_LAT"], dict(sym="ing_ev_sym", slot="ing_ev_slot")),
+    (P["SLV_EV_SYM_SEQ"], P["SLV_LOG_SYM_SEQ"], P["SLV_EV_LAT"], dict(sym="ing_ev_sym", slot="ing_ev_slot")),
+]
+
+# record fields that the host takes from other units, with their widths
+EVENT_FIELDS = dict(ing_ev_li_cause=1, ing_ev_li_sym=4, ing_ev_li_slot=8, out_ev_alloc=4, out_ev_rnti=16,
+                    out_ev_slot=8, out_ev_sym=4, cs_ev_alloc=4, cs_ev_slot=8, ing_ev_sym=4, ing_ev_slot=8)
+
+
+def record_words(kind, time, cause=0, alloc=0, sym=0, slot=0, rnti=0):
+    """The four words of an event record as software reads them."""
+    word0 = (kind << P["SLV_EL0_KIND_LSB"] | cause << P["SLV_EL0_CAUSE"] | alloc << P["SLV_EL0_ALLOC_LSB"]
+             | sym << P["SLV_EL0_SYM_LSB"] | slot << P["SLV_EL0_SLOT_LSB"] | 1 << P["SLV_EL0_VALID"])
+    return (word0, rnti << P["SLV_EL1_RNTI_LSB"], time & MASK32, (time >> 32) & MASK32)
+
+
+def byte_mask(strb):
+    mask = 0
+    for lane in range(4):
+        if (strb >> lane) & 1:
+            mask |= 0xFF << (8 * lane)
+    return mask
 
 
 def empty_entry():
@@ -122,8 +162,16 @@ class HostModel:
         self.active = [None] * NUM_ALLOC
         self.slot_load = 0
         self.slot_value = 0
-        # inputs from the timing controller, set by the testbench
+        self.in_deadline = P["SLV_IN_DEADLINE_RESET"]
+        self.log = []
+        self.log_lost = 0
+        self.st_ack = 0
+        self.cycle_count = 0
+        self.times = {}
+        self.arrivals = {}
+        # inputs from the timing controller and the statistics unit, set by the testbench
         self.tm = dict(slot_next=0, pend_valid=0, act_valid=0, deferred=0, pend_slot=0, act_slot=0)
+        self.st = dict(ready=0, waiting=0, front_slot=0, seq=0, page=[0] * STATS_WORDS)
 
     # address map
     def decode(self, addr):
@@ -139,11 +187,19 @@ class HostModel:
             P["SLV_REG_IRQ_STATUS"]: "irq_status",
             P["SLV_REG_IRQ_MASK"]: "irq_mask",
             P["SLV_REG_CNT_CLEAR"]: "cnt_clear",
+            P["SLV_REG_IN_DEADLINE"]: "in_deadline",
+            P["SLV_REG_EVLOG_STATUS"]: "evlog_status",
+            P["SLV_REG_STATS_STATUS"]: "stats_status",
+            P["SLV_REG_STATS_ACK"]: "stats_ack",
         }
         if addr in singles:
             return singles[addr], 0
         if P["SLV_REG_CNT_BASE"] <= addr < P["SLV_REG_CNT_BASE"] + 4 * NUM_CNT:
             return "counter", (addr - P["SLV_REG_CNT_BASE"]) // 4
+        if P["SLV_REG_EVLOG_DATA0"] <= addr <= P["SLV_REG_EVLOG_DATA3"]:
+            return "evlog_data", (addr - P["SLV_REG_EVLOG_DATA0"]) // 4
+        if P["SLV_REG_STATS_BASE"] <= addr < P["SLV_REG_STATS_BASE"] + 4 * STATS_WORDS:
+            return "stats", (addr - P["SLV_REG_STATS_BASE"]) // 4
         for kind, base in (("shadow", "SLV_REG_SHADOW_BASE"), ("active", "SLV_REG_ACTIVE_BASE"),
                            ("pending", "SLV_REG_PENDING_BASE")):
             offset = addr - P[base]
@@ -151,7 +207,7 @@ class HostModel:
                 return kind, offset // 4
         return None
 
-    READ_ONLY = ("id", "status", "counter", "active", "pending")
+    READ_ONLY = ("id", "status", "counter", "active", "pending", "stats_status", "evlog_data", "stats")
 
     def pend_counts(self):
         listed = [e is not None for e in self.pending]
@@ -182,8 +238,20 @@ class HostModel:
             return self.irq_status
         if kind == "irq_mask":
             return self.irq_mask
-        if kind == "cnt_clear":
+        if kind in ("cnt_clear", "stats_ack"):
             return 0
+        if kind == "in_deadline":
+            return self.in_deadline
+        if kind == "evlog_status":
+            return len(self.log) << P["SLV_ELS_LEVEL_LSB"] | self.log_lost << P["SLV_ELS_LOST"]
+        if kind == "evlog_data":
+            return self.log[0][index] if self.log else 0
+        if kind == "stats_status":
+            st = self.st
+            return (st["ready"] << P["SLV_SS_READY"] | st["waiting"] << P["SLV_SS_WAITING"]
+                    | st["front_slot"] << P["SLV_SS_SLOT_LSB"] | st["seq"] << P["SLV_SS_SEQ_LSB"])
+        if kind == "stats":
+            return self.st["page"][index]
         if kind == "counter":
             return self.counters[index]
         table = {"shadow": self.shadow, "active": self.active, "pending": self.pending}[kind]
@@ -206,34 +274,65 @@ class HostModel:
     @staticmethod
     def merge(old, data, strb):
         """A word written with byte enables over its old value."""
-        mask = 0
-        for lane in range(4):
-            if (strb >> lane) & 1:
-                mask |= 0xFF << (8 * lane)
+        mask = byte_mask(strb)
         return (old & ~mask) | (data & mask)
 
-    def cycle(self, access=None, capture=0, commit=0, events=0):
+    def log_events(self, events, fields, time_count):
+        """Queue the records of this cycle's event pulses for the cycle in which they enter the log."""
+        now = self.cycle_count
+        self.times[now] = time_count
+        self.times.pop(now - 8, None)
+        for event, kind, latency, taken in LOGGED:
+            if not (events >> event) & 1:
+                continue
+            condition = now - latency
+            values = {name: fields.get(port, 0) for name, port in taken.items()}
+            words = record_words(kind, self.times.get(condition, 0), **values)
+            self.arrivals.setdefault(condition + EVLOG_LAT, []).append((kind, words))
+
+    def cycle(self, access=None, capture=0, commit=0, events=0, fields=None, time_count=0, publish=0,
+              overrun=0):
         """Advance one clock edge. access is (write, addr, data, strb) for a completing access."""
         result = None
         write_ok = None
+        popping = False
         if access is not None:
             write, addr, data, strb = access
             error, rdata = self.response(write, addr, data, strb)
             result = (error, rdata)
             if write and not error:
                 write_ok = (self.decode(addr), data, strb)
+            popping = not write and self.decode(addr) == ("evlog_data", 3) and bool(self.log)
         kind, index = write_ok[0] if write_ok else (None, 0)
         data, strb = (write_ok[1], write_ok[2]) if write_ok else (0, 0)
         byte0 = bool(strb & 1)
+        written = data & byte_mask(strb)
+
+        # event log: the read removes first, then this cycle's records enter in kind order
+        self.log_events(events, fields or {}, time_count)
+        if popping:
+            self.log.pop(0)
+        entering = sorted(self.arrivals.pop(self.cycle_count, []), key=lambda item: item[0])
+        room = LOG_DEPTH - len(self.log)
+        self.log += [words for _, words in entering[:room]]
+        lost = max(0, len(entering) - room)
+        if kind == "evlog_status" and (written >> P["SLV_ELS_LOST"]) & 1:
+            self.log_lost = 0
+        if lost:
+            self.log_lost = 1
+        self.st_ack = int(kind == "stats_ack" and bool(written & 1))
+        self.cycle_count += 1
 
         # counters: clear, then count
         bad, good = self.pend_counts()
-        clear = data & 0xFF if kind == "cnt_clear" and byte0 else 0
+        clear = written & ((1 << NUM_CNT) - 1) if kind == "cnt_clear" else 0
         increments = [0] * NUM_CNT
         if commit:
             increments[P["SLV_CNT_INVALID_DESC"]] = bad
         for event, counter in EVENT_COUNTER.items():
             increments[counter] += (events >> event) & 1
+        increments[P["SLV_CNT_EVLOG_LOST"]] += lost
+        increments[P["SLV_CNT_STATS_OVERRUN"]] += overrun
         for n in range(NUM_CNT):
             base = 0 if (clear >> n) & 1 else self.counters[n]
             self.counters[n] = (base + increments[n]) & MASK32
@@ -247,10 +346,14 @@ class HostModel:
             irq_set |= 1 << P["SLV_IRQ_COMMIT"]
             if bad:
                 irq_set |= 1 << P["SLV_IRQ_INVALID_DESC"]
-        irq_clear = data & ((1 << NUM_IRQ) - 1) if kind == "irq_status" and byte0 else 0
+        if lost:
+            irq_set |= 1 << P["SLV_IRQ_EVLOG_LOST"]
+        if publish:
+            irq_set |= 1 << P["SLV_IRQ_STATS_READY"]
+        irq_clear = written & ((1 << NUM_IRQ) - 1) if kind == "irq_status" else 0
         self.irq_status = (self.irq_status & ~irq_clear) | irq_set
-        if kind == "irq_mask" and byte0:
-            self.irq_mask = data & ((1 << NUM_IRQ) - 1)
+        if kind == "irq_mask":
+            self.irq_mask = self.merge(self.irq_mask, data, strb) & ((1 << NUM_IRQ) - 1)
         self.irq = int(bool(self.irq_status & self.irq_mask))
 
         # tables, from the state before this cycle's writes
@@ -274,15 +377,14 @@ class HostModel:
             self.armed = 0
         if kind == "alloc_count":
             self.alloc_count = self.merge(self.alloc_count, data, strb)
+        if kind == "in_deadline":
+            self.in_deadline = self.merge(self.in_deadline, data, strb) & ((1 << P["SLV_IN_DEADLINE_W"]) - 1)
         self.slot_load = int(kind == "slot_next" and byte0)
         if self.slot_load:
             self.slot_value = data & 0xFF
         if kind == "shadow":
             entry, word = index // 4, index % 4
-            mask = 0
-            for lane in range(4):
-                if (strb >> lane) & 1:
-                    mask |= 0xFF << (8 * lane)
+            mask = byte_mask(strb)
             merged = (entry_word(self.shadow[entry], word) & ~mask) | (data & mask)
             for name, field_word, lsb, width, _ in FIELDS:
                 if field_word == word:

@@ -8,22 +8,32 @@ from cocotb.triggers import RisingEdge, Timer
 from cocotbext.apb import Apb4Bus, ApbMaster
 
 from common import slv_runner
-from host_model import FIELDS, NUM_ALLOC, NUM_CNT, P, HostModel, read_include
+from host_model import EVENT_FIELDS, FIELDS, NUM_ALLOC, NUM_CNT, P, STATS_WORDS, HostModel, read_include
 
 SEED_HOST = 2207
 SEED_HOST_EVENTS = 2211
 SEED_HOST_SOAK = 2213
 SEED_HOST_TABLES = 2217
+SEED_HOST_EVLOG = 2219
+SEED_HOST_DECODE = 2221
 
 CLOCK_NS = 10
 SOAK_CYCLES = 4000
 
 HEADER = Path(__file__).resolve().parents[4] / "sw" / "slv_regs.h"
 
+# radio time in the first cycle, it then counts one per cycle
+TIME_START = 0x0000_00AB_FFFF_FFF0
+
 # unmapped byte addresses sampled from every hole of the map
-HOLE_ADDRESSES = [0x020, 0x024, 0x03C, 0x060, 0x07C, 0x0A0, 0x0FC, 0x400, 0x404, 0x7F0, 0x800, 0xC00,
-                  0xFFC]
-MISALIGNED_ADDRESSES = [0x001, 0x002, 0x003, 0x005, 0x041, 0x102, 0x1FF, 0x203, 0x301]
+HOLE_ADDRESSES = [0x070, 0x074, 0x07C, 0x0A0, 0x0FC, 0x800, 0x804, 0xC00, 0xFFC]
+MISALIGNED_ADDRESSES = [0x001, 0x002, 0x003, 0x005, 0x022, 0x031, 0x03F, 0x041, 0x102, 0x1FF, 0x203, 0x301,
+                        0x401, 0x7FE]
+REGISTER_ADDRESSES = ["SLV_REG_ID", "SLV_REG_SLOT_NEXT", "SLV_REG_ALLOC_COUNT", "SLV_REG_ARM", "SLV_REG_STATUS",
+                      "SLV_REG_IRQ_STATUS", "SLV_REG_IRQ_MASK", "SLV_REG_CNT_CLEAR", "SLV_REG_IN_DEADLINE",
+                      "SLV_REG_EVLOG_STATUS", "SLV_REG_STATS_STATUS", "SLV_REG_STATS_ACK", "SLV_REG_EVLOG_DATA0",
+                      "SLV_REG_EVLOG_DATA1", "SLV_REG_EVLOG_DATA2", "SLV_REG_EVLOG_DATA3"]
+EVLOG_DATA = [P["SLV_REG_EVLOG_DATA0"] + 4 * word for word in range(4)]
 
 
 class HostBench:
@@ -33,6 +43,17 @@ class HostBench:
         self.dut = dut
         self.model = HostModel()
         self.cycles = 0
+        self.time = TIME_START
+        self.rng = random.Random(SEED_HOST_EVENTS)
+        page = [self.rng.getrandbits(32) for _ in range(STATS_WORDS)]
+        self.model.st["page"] = page
+
+    async def time_counter(self):
+        """time_count counts one per cycle, changing just after each edge."""
+        while True:
+            self.dut.time_count.value = self.time
+            await RisingEdge(self.dut.clk)
+            self.time += 1
 
     async def start(self):
         dut = self.dut
@@ -44,6 +65,12 @@ class HostBench:
         dut.tm_capture.value = 0
         dut.tm_commit.value = 0
         dut.ev_pulse.value = 0
+        dut.st_ev_publish.value = 0
+        dut.st_ev_overrun.value = 0
+        dut.st_rd_data.value = 0
+        for name in EVENT_FIELDS:
+            getattr(dut, name).value = 0
+        cocotb.start_soon(self.time_counter())
         self.drive_timing()
         for _ in range(3):
             await RisingEdge(dut.clk)
@@ -59,6 +86,11 @@ class HostBench:
         self.dut.tm_deferred.value = tm["deferred"]
         self.dut.tm_pend_slot.value = tm["pend_slot"]
         self.dut.tm_act_slot.value = tm["act_slot"]
+        st = self.model.st
+        self.dut.st_ready.value = st["ready"]
+        self.dut.st_waiting.value = st["waiting"]
+        self.dut.st_front_slot.value = st["front_slot"]
+        self.dut.st_seq.value = st["seq"]
 
     def check_outputs(self):
         dut, model = self.dut, self.model
@@ -68,14 +100,23 @@ class HostBench:
         if model.slot_load:
             assert int(dut.host_slot_value.value) == model.slot_value
         assert int(dut.host_act_table.value) == model.act_table(), f"host_act_table at cycle {self.cycles}"
+        assert int(dut.host_in_deadline.value) == model.in_deadline, f"host_in_deadline at cycle {self.cycles}"
 
-    async def step(self, phase=None, access=None, capture=0, commit=0, events=0, port_en=1):
+    async def step(self, phase=None, access=None, capture=0, commit=0, events=0, port_en=1, fields=None,
+                   publish=0, overrun=0):
         """One cycle: drive inputs after the edge, check outputs, then take the next edge."""
         dut, model = self.dut, self.model
         dut.port_en.value = port_en
         dut.tm_capture.value = capture
         dut.tm_commit.value = commit
         dut.ev_pulse.value = events
+        dut.st_ev_publish.value = publish
+        dut.st_ev_overrun.value = overrun
+        if fields is None:
+            fields = {name: self.rng.getrandbits(width) for name, width in EVENT_FIELDS.items()}
+        for name, value in fields.items():
+            getattr(dut, name).value = value
+        fields = dict(fields, tm_pend_slot=model.tm["pend_slot"])
         self.drive_timing()
         if access is not None:
             write, addr, data, strb = access
@@ -90,15 +131,23 @@ class HostBench:
             dut.s_apb_psel.value = 0
             dut.s_apb_penable.value = 0
         await Timer(1, "ns")
+        # the statistics unit answers the registered word index within the cycle
+        word = int(dut.host_st_rd_word.value)
+        dut.st_rd_data.value = model.st["page"][word]
+        await Timer(1, "ns")
         self.check_outputs()
         assert int(dut.s_apb_pready.value) == port_en
         completing = access is not None and phase == "access" and port_en
         response = None
         if completing:
             response = (int(dut.s_apb_pslverr.value), int(dut.s_apb_prdata.value))
+            assert word == (access[1] >> 2) & 0xFF, f"host_st_rd_word {word:#x} for {access[1]:#05x}"
         else:
             assert int(dut.s_apb_pslverr.value) == 0
-        expected = model.cycle(access if completing else None, capture, commit, events)
+        time_now = int(dut.time_count.value)
+        expected = model.cycle(access if completing else None, capture, commit, events, fields, time_now, publish,
+                               overrun)
+        assert int(dut.host_st_ack.value) == model.st_ack, f"host_st_ack at cycle {self.cycles}"
         if completing:
             error, rdata = expected
             assert response[0] == int(error), f"pslverr for {access}"
@@ -109,10 +158,17 @@ class HostBench:
         return response
 
     async def access(self, write, addr, data=0, strb=0xF, capture=0, commit=0, events=0,
-                     setup_capture=0, setup_commit=0, setup_events=0):
+                     setup_capture=0, setup_commit=0, setup_events=0, **kwargs):
         """One APB transfer, the setup cycle and then the access cycle."""
         await self.step("setup", (write, addr, data, strb), setup_capture, setup_commit, setup_events)
-        return await self.step("access", (write, addr, data, strb), capture, commit, events)
+        return await self.step("access", (write, addr, data, strb), capture, commit, events, **kwargs)
+
+    async def stats_responder(self):
+        """Answers host_st_rd_word from the page, for accesses made outside step()."""
+        while True:
+            await RisingEdge(self.dut.clk)
+            await Timer(1, "ns")
+            self.dut.st_rd_data.value = self.model.st["page"][int(self.dut.host_st_rd_word.value)]
 
     async def write(self, addr, data, strb=0xF, **kwargs):
         return await self.access(1, addr, data, strb, **kwargs)
@@ -136,15 +192,16 @@ class HostBench:
 
     async def read_all(self):
         """Read every mapped register and table word, each checked against the model."""
-        for addr in (P["SLV_REG_ID"], P["SLV_REG_SLOT_NEXT"], P["SLV_REG_ALLOC_COUNT"], P["SLV_REG_ARM"],
-                     P["SLV_REG_STATUS"], P["SLV_REG_IRQ_STATUS"], P["SLV_REG_IRQ_MASK"],
-                     P["SLV_REG_CNT_CLEAR"]):
-            await self.read(addr)
+        for name in REGISTER_ADDRESSES:
+            if name != "SLV_REG_EVLOG_DATA3":
+                await self.read(P[name])
         for n in range(NUM_CNT):
             await self.read(P["SLV_REG_CNT_BASE"] + 4 * n)
         for base in ("SLV_REG_SHADOW_BASE", "SLV_REG_PENDING_BASE", "SLV_REG_ACTIVE_BASE"):
             for offset in range(0, 16 * NUM_ALLOC, 4):
                 await self.read(P[base] + offset)
+        for word in range(0, STATS_WORDS, 17):
+            await self.read(P["SLV_REG_STATS_BASE"] + 4 * word)
 
 
 def good_entry(start_prb, prb_count, rnti=0x100, layers=2):
@@ -164,6 +221,7 @@ async def host_reset_and_apb_master(dut):
     await bench.start()
     model = bench.model
     apb = ApbMaster(Apb4Bus.from_prefix(dut, "s_apb"), dut.clk)
+    cocotb.start_soon(bench.stats_responder())
 
     async def master_read(addr):
         value = await apb.read(addr)
@@ -179,14 +237,16 @@ async def host_reset_and_apb_master(dut):
         model.cycle((1, addr, data, strb))
 
     # reset values
-    for addr in [P["SLV_REG_ID"], P["SLV_REG_SLOT_NEXT"], P["SLV_REG_ALLOC_COUNT"], P["SLV_REG_ARM"],
-                 P["SLV_REG_STATUS"], P["SLV_REG_IRQ_STATUS"], P["SLV_REG_IRQ_MASK"], P["SLV_REG_CNT_CLEAR"]]:
-        await master_read(addr)
+    for name in REGISTER_ADDRESSES:
+        await master_read(P[name])
     for n in range(NUM_CNT):
         await master_read(P["SLV_REG_CNT_BASE"] + 4 * n)
+    for word in (0, 1, 15, 16, 100, STATS_WORDS - 1):
+        await master_read(P["SLV_REG_STATS_BASE"] + 4 * word)
 
     # read/write registers with byte strobes
-    for addr in (P["SLV_REG_ALLOC_COUNT"], P["SLV_REG_ARM"], P["SLV_REG_IRQ_MASK"]):
+    for addr in (P["SLV_REG_ALLOC_COUNT"], P["SLV_REG_ARM"], P["SLV_REG_IRQ_MASK"], P["SLV_REG_IN_DEADLINE"],
+                 P["SLV_REG_EVLOG_STATUS"], P["SLV_REG_STATS_ACK"], P["SLV_REG_CNT_CLEAR"]):
         for _ in range(6):
             await master_write(addr, random.getrandbits(32), strb=random.randrange(16))
             await master_read(addr)
@@ -203,9 +263,10 @@ async def host_reset_and_apb_master(dut):
             await master_read(addr)
 
     # read-only registers refuse writes and keep their value
-    for addr in (P["SLV_REG_ID"], P["SLV_REG_STATUS"], P["SLV_REG_CNT_BASE"], P["SLV_REG_CNT_BASE"] + 28,
+    for addr in (P["SLV_REG_ID"], P["SLV_REG_STATUS"], P["SLV_REG_CNT_BASE"], P["SLV_REG_CNT_BASE"] + 44,
                  P["SLV_REG_ACTIVE_BASE"], P["SLV_REG_ACTIVE_BASE"] + 0xF4,
-                 P["SLV_REG_PENDING_BASE"] + 8, P["SLV_REG_PENDING_BASE"] + 0xFC):
+                 P["SLV_REG_PENDING_BASE"] + 8, P["SLV_REG_PENDING_BASE"] + 0xFC, P["SLV_REG_STATS_STATUS"],
+                 *EVLOG_DATA, P["SLV_REG_STATS_BASE"], P["SLV_REG_STATS_BASE"] + 0x3FC):
         await master_write(addr, 0xFFFFFFFF)
         await master_read(addr)
 
@@ -247,7 +308,7 @@ async def host_counter_and_irq_races(dut):
     await bench.start()
     all_events = (1 << P["SLV_EV_NUM"]) - 1
 
-    await bench.write(P["SLV_REG_IRQ_MASK"], 0x3F)
+    await bench.write(P["SLV_REG_IRQ_MASK"], 0x3FF)
     for event in range(P["SLV_EV_NUM"]):
         counter = P["SLV_REG_CNT_BASE"] + 4 * (event + 1)
         await bench.idle(1, events=1 << event)
@@ -261,25 +322,51 @@ async def host_counter_and_irq_races(dut):
         assert result[1] == 1
 
     # w1c in the cycle the same bit is set again leaves it set
-    await bench.write(P["SLV_REG_IRQ_STATUS"], 0x3F, events=1 << P["SLV_EV_LATE_CHAN"])
+    await bench.write(P["SLV_REG_IRQ_STATUS"], 0x3FF, events=1 << P["SLV_EV_LATE_CHAN"])
     result = await bench.read(P["SLV_REG_IRQ_STATUS"])
     assert result[1] == 1 << P["SLV_IRQ_LATE_CHAN"]
-    await bench.write(P["SLV_REG_IRQ_STATUS"], 0x3F)
+    await bench.write(P["SLV_REG_IRQ_STATUS"], 0x3FF, events=1 << P["SLV_EV_LATE_OUTPUT"], publish=1)
+    result = await bench.read(P["SLV_REG_IRQ_STATUS"])
+    assert result[1] == 1 << P["SLV_IRQ_LATE_OUTPUT"] | 1 << P["SLV_IRQ_STATS_READY"]
+    await bench.write(P["SLV_REG_IRQ_STATUS"], 0x3FF)
+    await bench.idle(4)
+
+    # the statistics overrun counter
+    await bench.idle(1, overrun=1)
+    result = await bench.read(P["SLV_REG_CNT_BASE"] + 4 * P["SLV_CNT_STATS_OVERRUN"], overrun=1)
+    assert result[1] == 1
+    await bench.write(P["SLV_REG_CNT_CLEAR"], 1 << P["SLV_CNT_STATS_OVERRUN"], strb=0x2, overrun=1)
+    result = await bench.read(P["SLV_REG_CNT_BASE"] + 4 * P["SLV_CNT_STATS_OVERRUN"])
+    assert result[1] == 1
+
+    # bits 8 and up of the clear and interrupt registers sit in byte lane 1
+    await bench.write(P["SLV_REG_CNT_CLEAR"], 0xFFF, strb=0x1)
+    result = await bench.read(P["SLV_REG_CNT_BASE"] + 4 * P["SLV_CNT_LATE_INPUT"])
+    assert result[1] != 0
+    await bench.write(P["SLV_REG_IRQ_MASK"], 0x3FF, strb=0x2)
+    result = await bench.read(P["SLV_REG_IRQ_MASK"])
+    assert result[1] == 0x3FF
 
     # clear of all counters while all count
-    await bench.write(P["SLV_REG_CNT_CLEAR"], 0xFF, events=all_events)
+    await bench.write(P["SLV_REG_CNT_CLEAR"], 0xFFF, events=all_events, overrun=1)
     for n in range(1, NUM_CNT):
+        if n == P["SLV_CNT_EVLOG_LOST"]:
+            continue
         result = await bench.read(P["SLV_REG_CNT_BASE"] + 4 * n)
         assert result[1] == 1
+    await bench.idle(4)
 
     # masking, one bit at a time
     for bit in range(P["SLV_NUM_IRQ"]):
-        await bench.write(P["SLV_REG_IRQ_STATUS"], 0x3F)
+        await bench.write(P["SLV_REG_IRQ_STATUS"], 0x3FF)
         await bench.write(P["SLV_REG_IRQ_MASK"], 1 << bit)
         for event in range(P["SLV_EV_NUM"]):
             await bench.idle(2, events=1 << event)
         await bench.idle(2, capture=1)
         await bench.idle(2, commit=1)
+        await bench.idle(2, publish=1)
+        for _ in range(3):
+            await bench.read(EVLOG_DATA[3])
     await bench.write(P["SLV_REG_IRQ_MASK"], 0)
 
 
@@ -384,7 +471,7 @@ async def host_validation_rules(dut):
         await bench.read(P["SLV_REG_STATUS"])
         await bench.read(P["SLV_REG_ACTIVE_BASE"] + 8)
         await bench.read(P["SLV_REG_CNT_BASE"] + 4 * P["SLV_CNT_INVALID_DESC"])
-        await bench.write(P["SLV_REG_IRQ_STATUS"], 0x3F)
+        await bench.write(P["SLV_REG_IRQ_STATUS"], 0x3FF)
 
     # ordering against the entry before it as written, valid or not
     layouts = [
@@ -429,9 +516,7 @@ async def host_random_soak(dut):
     bench = HostBench(dut)
     await bench.start()
     model = bench.model
-    addresses = ([P[name] for name in ("SLV_REG_ID", "SLV_REG_SLOT_NEXT", "SLV_REG_ALLOC_COUNT", "SLV_REG_ARM",
-                                        "SLV_REG_STATUS", "SLV_REG_IRQ_STATUS", "SLV_REG_IRQ_MASK",
-                                        "SLV_REG_CNT_CLEAR")]
+    addresses = ([P[name] for name in REGISTER_ADDRESSES]
                  + [P["SLV_REG_CNT_BASE"] + 4 * n for n in range(NUM_CNT)])
     pending_capture = False
     while bench.cycles < SOAK_CYCLES:
@@ -447,6 +532,8 @@ async def host_random_soak(dut):
             addr = P["SLV_REG_SHADOW_BASE"] + rng.randrange(0, 256, 4)
         elif choice < 0.7:
             addr = rng.choice((P["SLV_REG_ACTIVE_BASE"], P["SLV_REG_PENDING_BASE"])) + rng.randrange(0, 256, 4)
+        elif choice < 0.8:
+            addr = rng.choice(EVLOG_DATA + [P["SLV_REG_STATS_BASE"] + rng.randrange(0, 0x400, 4)])
         else:
             addr = rng.randrange(0, 1 << 12)
         write = rng.randrange(2)
@@ -467,7 +554,8 @@ async def host_random_soak(dut):
             elif pending_capture and rng.random() < 0.3:
                 commit, pending_capture = 1, False
             events = rng.getrandbits(P["SLV_EV_NUM"]) if rng.random() < 0.2 else 0
-            return dict(capture=capture, commit=commit, events=events)
+            return dict(capture=capture, commit=commit, events=events, publish=int(rng.random() < 0.05),
+                        overrun=int(rng.random() < 0.05))
 
         setup = pulses()
         await bench.step("setup", (write, addr, data, strb), **setup)
@@ -486,21 +574,25 @@ async def host_reset_mid_traffic(dut):
     for entry in range(3):
         await bench.write_entry(entry, good_entry(20 * entry, 10))
     await bench.write(P["SLV_REG_ALLOC_COUNT"], 3)
-    await bench.write(P["SLV_REG_IRQ_MASK"], 0x3F)
+    await bench.write(P["SLV_REG_IRQ_MASK"], 0x3FF)
     await bench.write(P["SLV_REG_ARM"], 1)
     await bench.idle(1, capture=1)
-    await bench.idle(1, commit=1, events=0x7F)
+    await bench.idle(1, commit=1, events=0x1FF)
     await bench.write(P["SLV_REG_ARM"], 1)
     await bench.idle(1, capture=1)
+    await bench.idle(4)
+    result = await bench.read(P["SLV_REG_EVLOG_STATUS"])
+    assert result[1] == 7
+    await bench.idle(1, events=0x1FF)
 
-    # reset lands in the middle of a write to the shadow
+    # reset lands in the middle of a write to the shadow, with records in the log and on their way
     dut.s_apb_psel.value = 1
     dut.s_apb_penable.value = 0
     dut.s_apb_pwrite.value = 1
     dut.s_apb_paddr.value = P["SLV_REG_SHADOW_BASE"]
     dut.s_apb_pwdata.value = 0xFFFF_FFFF
     dut.s_apb_pstrb.value = 0xF
-    dut.ev_pulse.value = 0x7F
+    dut.ev_pulse.value = 0x1FF
     await Timer(CLOCK_NS // 2, "ns")
     dut.rst_n.value = 0
     dut.port_en.value = 0
@@ -510,9 +602,9 @@ async def host_reset_mid_traffic(dut):
     await Timer(1, "ns")
     assert int(dut.s_apb_pready.value) == 0
     assert int(dut.irq.value) == 0
-    tm = bench.model.tm
+    tm, st = bench.model.tm, bench.model.st
     bench.model = HostModel()
-    bench.model.tm = tm
+    bench.model.tm, bench.model.st = tm, st
     bench.check_outputs()
     dut.ev_pulse.value = 0
     dut.s_apb_psel.value = 0
@@ -525,6 +617,130 @@ async def host_reset_mid_traffic(dut):
     access = (0, P["SLV_REG_SHADOW_BASE"], 0, 0xF)
     await bench.step("setup", access, port_en=0)
     await bench.step("access", access, port_en=1)
+    await bench.read_all()
+
+
+def event_bits(*names):
+    return sum(1 << P["SLV_EV_" + name] for name in names)
+
+
+# every logged kind; late input reaches the host two cycles after the others for the same condition
+LOGGED_ONE_CYCLE = event_bits("LATE_OUTPUT", "SLOT_SKIPPED", "LATE_CHAN", "TLAST_MISSING", "EARLY_END", "SYM_SEQ")
+LATE_INPUT = event_bits("LATE_INPUT")
+
+
+async def pop_all(bench):
+    """Read every record out, word by word, each word checked against the model."""
+    while bench.model.log:
+        for addr in EVLOG_DATA:
+            await bench.read(addr)
+
+
+@cocotb.test()
+async def host_event_log_rules(dut):
+    """Records of one cycle in kind order, the full and lost rules, removal in the cycle of an arrival."""
+    bench = HostBench(dut)
+    await bench.start()
+    model = bench.model
+    await bench.write(P["SLV_REG_IRQ_MASK"], 1 << P["SLV_IRQ_EVLOG_LOST"])
+
+    # all seven kinds of one condition cycle enter together, lowest kind first
+    await bench.idle(1, events=LOGGED_ONE_CYCLE)
+    await bench.idle(1)
+    await bench.idle(1, events=LATE_INPUT)
+    await bench.idle(2)
+    assert [words[0] & 0xF for words in model.log] == list(range(1, 8))
+    result = await bench.read(P["SLV_REG_EVLOG_STATUS"])
+    assert result[1] == 7
+    await pop_all(bench)
+    result = await bench.read(EVLOG_DATA[3])
+    assert result[1] == 0
+
+    # fill to 16, then six arrive with room for two: kinds 2 and 3 are kept, four are lost
+    for _ in range(2):
+        await bench.idle(1, events=LOGGED_ONE_CYCLE)
+    await bench.idle(1, events=event_bits("LATE_OUTPUT", "SLOT_SKIPPED"))
+    await bench.idle(3)
+    assert len(model.log) == 14
+    await bench.idle(1, events=LOGGED_ONE_CYCLE)
+    await bench.idle(3)
+    assert len(model.log) == 16 and model.log_lost
+    assert [words[0] & 0xF for words in model.log[-2:]] == [2, 3]
+    assert model.counters[P["SLV_CNT_EVLOG_LOST"]] == 4
+    await bench.read(P["SLV_REG_EVLOG_STATUS"])
+    await bench.read(P["SLV_REG_CNT_BASE"] + 4 * P["SLV_CNT_EVLOG_LOST"])
+    await bench.read(P["SLV_REG_IRQ_STATUS"])
+
+    # a full log read in the cycle a record arrives keeps that record in the freed place
+    await bench.idle(1, events=event_bits("LATE_CHAN"))
+    await bench.read(EVLOG_DATA[3])
+    assert len(model.log) == 16 and model.log[-1][0] & 0xF == 4
+    assert model.counters[P["SLV_CNT_EVLOG_LOST"]] == 4
+
+    # the lost bit sits in byte lane 1, and a loss in the cycle of its clear leaves it set
+    await bench.write(P["SLV_REG_EVLOG_STATUS"], 1 << P["SLV_ELS_LOST"], strb=0x1)
+    assert model.log_lost
+    await bench.idle(1, events=event_bits("SYM_SEQ"))
+    await bench.write(P["SLV_REG_EVLOG_STATUS"], 1 << P["SLV_ELS_LOST"], strb=0x2)
+    assert model.log_lost and model.counters[P["SLV_CNT_EVLOG_LOST"]] == 5
+    await bench.write(P["SLV_REG_EVLOG_STATUS"], 1 << P["SLV_ELS_LOST"], strb=0x2)
+    assert not model.log_lost
+    await bench.read(P["SLV_REG_EVLOG_STATUS"])
+    await pop_all(bench)
+
+    # one record, removed in the cycle that the next one arrives, which is then the oldest
+    await bench.idle(1, events=event_bits("EARLY_END"))
+    await bench.idle(2)
+    await bench.idle(1, events=event_bits("TLAST_MISSING"))
+    await bench.read(EVLOG_DATA[3])
+    assert len(model.log) == 1 and model.log[0][0] & 0xF == 5
+    await pop_all(bench)
+
+    # a record arriving at an empty log in the cycle of a read of word 3 is not removed by it
+    await bench.idle(1, events=event_bits("SLOT_SKIPPED"))
+    await bench.read(EVLOG_DATA[3])
+    assert len(model.log) == 1
+    await bench.read(EVLOG_DATA[0])
+    await pop_all(bench)
+
+    # random pulses and reads, several records in most cycles
+    rng = random.Random(SEED_HOST_EVLOG)
+    for _ in range(1500):
+        events = rng.getrandbits(P["SLV_EV_NUM"]) if rng.random() < 0.3 else 0
+        if rng.random() < 0.5:
+            await bench.read(rng.choice(EVLOG_DATA + [EVLOG_DATA[3]] * 3 + [P["SLV_REG_EVLOG_STATUS"]]),
+                             events=events, setup_events=events)
+        else:
+            await bench.idle(1, events=events)
+    assert model.counters[P["SLV_CNT_EVLOG_LOST"]] > 4
+    await pop_all(bench)
+
+
+@cocotb.test()
+async def host_registered_decode(dut):
+    """Back-to-back transfers over the whole map, with and without wait states, reads after writes."""
+    bench = HostBench(dut)
+    await bench.start()
+    rng = random.Random(SEED_HOST_DECODE)
+    addresses = ([P[name] for name in REGISTER_ADDRESSES] + HOLE_ADDRESSES + MISALIGNED_ADDRESSES
+                 + [P["SLV_REG_CNT_BASE"] + 4 * n for n in range(NUM_CNT)]
+                 + [P[base] + rng.randrange(0, 256, 4) for base in ("SLV_REG_SHADOW_BASE", "SLV_REG_ACTIVE_BASE",
+                                                                   "SLV_REG_PENDING_BASE") for _ in range(8)]
+                 + [P["SLV_REG_STATS_BASE"] + rng.randrange(0, 0x400, 4) for _ in range(16)])
+    for _ in range(1200):
+        addr = rng.choice(addresses)
+        write = rng.randrange(2)
+        data = rng.randrange(20) if addr == P["SLV_REG_ALLOC_COUNT"] else rng.getrandbits(32)
+        access = (write, addr, data, 0xF if rng.random() < 0.7 else rng.randrange(16))
+        events = rng.getrandbits(P["SLV_EV_NUM"]) if rng.random() < 0.2 else 0
+        await bench.step("setup", access, events=events)
+        for _ in range(rng.choice((0, 0, 0, 1, 3))):
+            await bench.step("access", access, port_en=0)
+        await bench.step("access", access, events=events)
+        # the same address read straight after, with no idle cycle
+        if rng.random() < 0.3:
+            await bench.read(addr)
+    await bench.idle(2)
     await bench.read_all()
 
 
@@ -560,5 +776,6 @@ def test_header_matches_include():
 def test_host():
     rtl = slv_runner.RTL
     slv_runner.run("host", "slv_host", "test_host", Path(__file__).parent,
-                   [rtl / "front" / "slv_host.v", rtl / "front" / "slv_host_tables.v"], SEED_HOST,
+                   [rtl / "front" / name for name in ("slv_host.v", "slv_host_tables.v", "slv_host_evlog.v")],
+                   SEED_HOST,
                    extra_sources=[rtl / "checkers" / "slv_host_chk.sv"])

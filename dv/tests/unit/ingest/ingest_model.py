@@ -60,6 +60,7 @@ DESC_FIELDS = {
     "time": ("SLV_TD_TIME_LSB", P["SLV_TIME_W"]),
     "erase": ("SLV_TD_ERASE_LSB", 1),
     "deadline": ("SLV_TD_DEADLINE_LSB", P["SLV_DEADLINE_W"]),
+    "cycle": ("SLV_TD_CYCLE_LSB", P["SLV_TD_CYCLE_W"]),
     "tile": ("SLV_TD_TILE_LSB", P["SLV_TILE_W"]),
 }
 
@@ -99,6 +100,7 @@ class SlotContext:
         self.invalid_tiles = set(invalid_tiles)
         self.slot = None
         self.times = {}
+        self.cycles = {}
 
     def tiles(self, sym):
         """Tile index -> (allocation, first, last, vmask) of the data tiles of a symbol."""
@@ -230,7 +232,8 @@ class IngestModel:
             desc=dict(alloc=alloc, rnti=entry["rnti"], layers=entry["layers"], mod=entry["mod"],
                       scale=entry["scale"], nrec=self.nrec_for(alloc), vmask=vmask, first=int(first),
                       last=int(last), slot=self.ctx.slot, sym=self.sym, time=self.ctx.times.get(self.sym),
-                      erase=int(erase), deadline=entry["deadline"], tile=tile),
+                      erase=int(erase), deadline=entry["deadline"], cycle=self.ctx.cycles.get(self.sym),
+                      tile=tile),
             y=y))
         if erase:
             self.events["erased"] += 1

@@ -9,7 +9,8 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
 from common import slv_runner
-from ingest_model import NUM_SC, NUM_SYM, Beat, IngestModel, SlotContext, make_entry, pack_table, unpack_desc
+from ingest_model import (NUM_SC, NUM_SYM, Beat, IngestModel, SlotContext, make_entry, pack_table,
+                          read_localparams, unpack_desc)
 from model import nrec_model
 
 SEED_INGEST_BUILD = 2200
@@ -22,13 +23,19 @@ SEED_INGEST_DATA_A = 2206
 SEED_INGEST_DATA_B = 2207
 SEED_INGEST_FULL_BAND = 2208
 SEED_INGEST_EMPTY_SLOT = 2209
+SEED_INGEST_LATE_INPUT = 2210
 
 # nearest even period in picoseconds, the clock generator needs equal halves
 CLOCK_PS = 2714
 BYTES_PER_BEAT = 16
 ALL_STROBES = (1 << NUM_SYM) - 1
 TIME_BASE = 1 << 40
+# the cycle count wraps early in every test
+CYCLE_START = (1 << 32) - 3000
+CYCLE_MOD = 1 << 32
+IN_DEADLINE_RESET = 0xFFFF
 ISSUE_SPACING = 8
+LATE_INPUT_LAT = read_localparams("slv_params.vh", "slv_events.vh")["SLV_EV_LI_LAT"]
 
 # symbols that meet every start, end and dmrs case of the shapes table
 SHAPES_SYMBOLS = (0, 2, 3, 5, 8, 11, 13)
@@ -59,6 +66,10 @@ class IngestBench:
         self.pend_seen = 0
         self.next_slot = 7
         self.ts = [0] * NUM_SYM
+        self.cycle_ts = [0] * NUM_SYM
+        self.in_deadline = IN_DEADLINE_RESET
+        self.act_slots = {}
+        self.deadlines = {}
         self.strobes = []
         self.strobe_cycles = []
         self.commit_cycles = []
@@ -80,6 +91,8 @@ class IngestBench:
         self.issues = []
         self.y_pending = None
         self.events = dict(tlast_missing=0, early_end=0, sym_seq=0, erased=0)
+        self.late_inputs = []
+        self.framing = []
         self.tready_trace = []
         self.kinds_cache = []
         self.kinds_for = -1
@@ -91,7 +104,7 @@ class IngestBench:
         dut = self.dut
         self.tasks = [Clock(dut.clk, CLOCK_PS, unit="ps").start()]
         dut.rst_n.value = 0
-        for name in ("port_en", "symbol_strobe", "tm_act_valid", "tm_pend_valid", "tm_strobe_seen", "tm_commit",
+        for name in ("port_en", "slot_strobe", "symbol_strobe", "tm_act_valid", "tm_pend_valid", "tm_strobe_seen", "tm_commit",
                      "tm_act_slot", "tm_ts", "host_act_table", "cs_tile_valid", "cs_nrec", "dsp_can_issue"):
             getattr(dut, name).value = 0
         await RisingEdge(dut.clk)
@@ -141,6 +154,12 @@ class IngestBench:
             strobe = self.strobes.pop(0) if (self.strobes and self.rst_n) else None
             dut.tm_commit.value = commit
             dut.symbol_strobe.value = int(strobe is not None)
+            dut.slot_strobe.value = int(strobe is not None and strobe[0] == "slot")
+            now = (CYCLE_START + cycle) % CYCLE_MOD
+            dut.tm_cycle.value = now
+            dut.host_in_deadline.value = self.in_deadline
+            self.act_slots[cycle] = self.act_ctx.slot if self.act_ctx else 0
+            self.deadlines[cycle] = self.in_deadline
             dut.tm_act_valid.value = self.act_valid
             dut.tm_pend_valid.value = self.pend_valid
             dut.tm_strobe_seen.value = ALL_STROBES if (self.pend_valid or capture is not None) else self.seen
@@ -150,6 +169,7 @@ class IngestBench:
                 dut.host_act_table.value = table
                 self.table_word = table
             dut.tm_ts.value = self.ts[self.ts_sym] if self.ts_sym < NUM_SYM else 0
+            dut.tm_cycle_ts.value = self.cycle_ts[self.ts_sym] if self.ts_sym < NUM_SYM else 0
 
             # channel store answers last cycle's lookup
             tile, alloc = self.lookup
@@ -182,8 +202,10 @@ class IngestBench:
                     value.slot = self.next_slot
                     self.next_slot = (self.next_slot + 1) % 256
                     value.times[0] = time
+                    value.cycles[0] = now
                     self.capture = value
                     self.ts[0] = time
+                    self.cycle_ts[0] = now
                     if value in self.strobe_sends:
                         beats = self.strobe_sends.pop(value)
                         self.stream += beats
@@ -192,10 +214,13 @@ class IngestBench:
                     if self.pend_valid:
                         self.pend_seen |= 1 << value
                         self.pend_ctx.times[value] = time
+                        self.pend_ctx.cycles[value] = now
                     else:
                         self.seen |= 1 << value
                         self.act_ctx.times[value] = time
+                        self.act_ctx.cycles[value] = now
                     self.ts[value] = time
+                    self.cycle_ts[value] = now
                 if not self.stream or self.stream[-1] != "strobe":
                     self.stream.append("strobe")
 
@@ -225,6 +250,11 @@ class IngestBench:
                 self.since_issue = 0
             for name in self.events:
                 self.events[name] += int(getattr(dut, "ing_ev_" + name).value)
+                if name != "erased" and int(getattr(dut, "ing_ev_" + name).value):
+                    self.framing.append((name, int(dut.ing_ev_sym.value), int(dut.ing_ev_slot.value)))
+            if int(dut.ing_ev_late_input.value):
+                self.late_inputs.append((cycle - LATE_INPUT_LAT, int(dut.ing_ev_li_cause.value),
+                                         int(dut.ing_ev_li_sym.value), int(dut.ing_ev_li_slot.value)))
             self.prev_commit_ok = int(dut.ing_commit_ok.value)
             self.lookup = (int(dut.ing_cs_tile.value), int(dut.ing_cs_alloc.value))
             if valid and ready and not int(dut.ing_in_sym_q.value):
@@ -285,6 +315,52 @@ class IngestBench:
     def first_accepts(self):
         """Cycle in which each symbol's first beat was taken, from the model's view of the stream."""
         return [cycle for kind, cycle in zip(self.kinds(), self.accept_cycles) if kind == "first"]
+
+    def symbol_spans(self):
+        """(first beat cycle, symbol, last cycle in progress or None when the stream leaves it open) per symbol.
+
+        Only symbols of exactly 3,276 beats with TLAST on the last one get a closing cycle, the handshake of
+        that beat; the others are left open and must meet no strobe.
+        """
+        beats = [item for item in self.stream if isinstance(item, Beat)]
+        kinds = self.kinds()
+        firsts = [index for index, kind in enumerate(kinds) if kind == "first"]
+        spans = []
+        for number, index in enumerate(firsts):
+            end = firsts[number + 1] if number + 1 < len(firsts) else len(beats)
+            segment = beats[index:end]
+            whole = len(segment) == NUM_SC and segment[-1].tlast and not any(b.tlast for b in segment[:-1])
+            last = self.accept_cycles[index + NUM_SC - 1] if whole else None
+            next_first = self.accept_cycles[end] if end < len(beats) else None
+            spans.append((self.accept_cycles[index], beats[index].sym, last, next_first))
+        return spans
+
+    def expected_late_inputs(self):
+        """Late-input events from the strobe and handshake cycles, by the rules of the register map."""
+        strobes = sorted((cycle, 0 if kind == "slot" else value) for kind, value, cycle in self.strobe_cycles)
+        stamps = [0] * NUM_SYM
+        expected = []
+        spans = self.symbol_spans()
+        pending = list(strobes)
+        for first, sym, last, next_first in spans:
+            while pending and pending[0][0] <= first:
+                cycle, strobe_sym = pending.pop(0)
+                stamps[strobe_sym] = (CYCLE_START + cycle) % CYCLE_MOD
+            if sym < NUM_SYM:
+                elapsed = (CYCLE_START + first - stamps[sym]) % CYCLE_MOD
+                if elapsed > self.deadlines[first]:
+                    expected.append((first, 0, sym, self.act_slots[first]))
+            for cycle, _ in strobes:
+                if last is not None and first < cycle <= last and sym < NUM_SYM:
+                    expected.append((cycle, 1, sym, self.act_slots[cycle]))
+                elif last is None and first < cycle and (next_first is None or cycle < next_first):
+                    raise AssertionError(f"strobe at {cycle} meets symbol {sym} whose end the test cannot tell")
+        return sorted(expected)
+
+    def check_late_inputs(self):
+        expected = self.expected_late_inputs()
+        assert sorted(self.late_inputs) == expected, f"late inputs {sorted(self.late_inputs)} != {expected}"
+        return expected
 
     def check(self):
         """Compare every issue with the model run over the whole stream."""
@@ -348,6 +424,7 @@ async def selection_shapes(dut):
     await run_slot(bench, ctx, SHAPES_SYMBOLS)
     await bench.drain()
     model = bench.check()
+    bench.check_late_inputs()
     assert model.events["erased"] > 0
     assert any(issue["desc"]["vmask"] == 0b1010 for issue in model.issues)
 
@@ -460,6 +537,7 @@ async def dispatcher_backpressure(dut):
     bench.stall_prob = 0.0
     await bench.drain()
     bench.check()
+    bench.check_late_inputs()
 
 
 @cocotb.test(timeout_time=300, timeout_unit="us")
@@ -496,6 +574,16 @@ async def framing_errors(dut):
     assert model.events["tlast_missing"] == 2
     assert model.events["early_end"] == 5
     assert model.events["sym_seq"] == 1
+    bench.check_late_inputs()
+
+    # each framing event names the symbol concerned and the active slot
+    def symbols(name):
+        return [sym for kind, sym, _ in bench.framing if kind == name]
+
+    assert symbols("tlast_missing") == [0, 1]
+    assert symbols("early_end") == [3, 4, 5, 7, 10]
+    assert symbols("sym_seq") == [9]
+    assert {slot for _, _, slot in bench.framing} == {ctx.slot}
 
 
 @cocotb.test(timeout_time=300, timeout_unit="us")
@@ -599,6 +687,73 @@ async def full_band_rate(dut):
     dut._log.info("full band: 819 tiles issued %d cycles after the first beat", span)
     assert gaps == {ISSUE_SPACING}
     assert span == 3 + ISSUE_SPACING * 818
+    bench.check_late_inputs()
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def late_input_events(dut):
+    """Late first beats at the deadline's limit and across the cycle count wrap, symbols in progress at strobes."""
+    bench = IngestBench(dut, SEED_INGEST_LATE_INPUT)
+    bench.spacing = 4
+    await bench.start()
+    ctx = SlotContext([make_entry(0xC001, 0, 4), make_entry(0xC002, 200, 10)])
+    ctx_next = SlotContext([make_entry(0xC003, 10, 2)])
+
+    # the slot strobe comes a few cycles before the cycle count wraps
+    bench.in_deadline = 1
+    await bench.cycles(3000 - 12 - bench.cycle)
+    bench.slot_strobe(ctx)
+    await bench.strobes_done()
+    await bench.send(bench.symbol(ctx, 0))
+    await bench.source.wait()
+
+    # a first beat waiting for its strobe is taken one cycle after it: on time at 1, late at 0
+    await bench.send(bench.symbol(ctx, 1))
+    await bench.cycles(20)
+    bench.symbol_strobe(1)
+    await bench.source.wait()
+    bench.in_deadline = 0
+    await bench.send(bench.symbol(ctx, 2))
+    await bench.cycles(20)
+    bench.symbol_strobe(2)
+    await bench.source.wait()
+
+    # a source 150 cycles behind its strobe
+    bench.in_deadline = 100
+    bench.symbol_strobe(3)
+    await bench.cycles(150)
+    await bench.send(bench.symbol(ctx, 3))
+    await bench.source.wait()
+
+    # a slow source: strobes 5 and 6 and the next slot strobe meet symbols still in progress
+    bench.source.set_pause_generator(iter(lambda: bench.rng.random() < 0.5, None))
+    bench.symbol_strobe(4)
+    await bench.strobes_done()
+    await bench.send(bench.symbol(ctx, 4))
+    await bench.cycles(500)
+    bench.symbol_strobe(5)
+    await bench.cycles(700)
+    bench.symbol_strobe(6)
+    await bench.source.wait()
+    await bench.send(bench.symbol(ctx, 5))
+    await bench.cycles(400)
+    bench.slot_strobe(ctx_next)
+    await bench.source.wait()
+    await bench.send(bench.symbol(ctx, 6))
+    await bench.source.wait()
+    bench.source.set_pause_generator(None)
+    await bench.send(bench.symbol(ctx_next, 0))
+    await bench.drain()
+    bench.check()
+    expected = bench.check_late_inputs()
+
+    firsts = bench.first_accepts()
+    strobe_at = [cycle for _, _, cycle in bench.strobe_cycles]
+    assert firsts[1] == strobe_at[1] + 1 and firsts[2] == strobe_at[2] + 1
+    causes = [(cause, sym) for _, cause, sym, _ in expected]
+    assert (0, 1) not in causes and (0, 2) in causes and (0, 3) in causes
+    assert causes.count((1, 4)) == 2 and (1, 5) in causes
+    assert (0, 0) in [(cause, sym) for _, cause, sym, slot in expected if slot == ctx_next.slot]
 
 
 def test_ingest():

@@ -17,6 +17,8 @@ SEED_OUTPUT_TIMING = 6102
 SEED_OUTPUT_MIXED = 6103
 SEED_OUTPUT_RESET = 6104
 SEED_OUTPUT_BUILD = 6100
+SEED_OUTPUT_LATE = 6105
+SEED_OUTPUT_DEADLINES = 6106
 
 CLOCK_NS = 4
 CONST = output_model.include_constants()
@@ -25,6 +27,11 @@ VEC_PERIOD = CONST["SLV_VEC_PERIOD"]
 TILE_LAT = CONST["SLV_TILE_LAT"]
 LLR_VEC_W = CONST["SLV_LLR_VEC_W"]
 LLR_MAX = (1 << 12) - 1
+DESC = output_model.include_constants(("slv_params.vh", "slv_tile_desc.vh"))
+USER = output_model.include_constants(("slv_params.vh", "slv_axis.vh"))
+CYCLE_MOD = 1 << 32
+# the cycle count wraps early in every test
+CYCLE_START = CYCLE_MOD - 4000
 
 
 def random_llr(rng):
@@ -56,6 +63,30 @@ class OutputBench:
         self.tiles_seen = 0
         self.max_wait = 0
         self.erased = 0
+        # deadlines draw from their own generator, so the tile sequence of each seed is kept
+        self.deadline_rng = random.Random(seed * 10000 + SEED_OUTPUT_DEADLINES)
+        self.late_expected = None
+        self.late_seen = 0
+        self.on_time_seen = 0
+
+    def now(self, cycle):
+        return (CYCLE_START + cycle) % CYCLE_MOD
+
+    def deadline_fields(self, desc, cycle):
+        """Strobe cycle and deadline of a tile, mostly near the tile's own latency, some far off."""
+        rng = self.deadline_rng
+        pick = rng.random()
+        if pick < 0.1:
+            desc["strobe"] = rng.getrandbits(32)
+        elif pick < 0.2:
+            desc["strobe"] = (self.now(cycle) + rng.randint(1, 1000)) % CYCLE_MOD
+        else:
+            desc["strobe"] = (self.now(cycle) - rng.randint(0, 60)) % CYCLE_MOD
+        desc["deadline"] = rng.randint(150, 320) if rng.random() < 0.9 else rng.getrandbits(16)
+
+    @staticmethod
+    def packed(desc):
+        return pack_desc(desc) | desc.get("strobe", 0) << DESC["SLV_TD_CYCLE_LSB"]
 
     async def reset(self, cycles=3):
         dut = self.dut
@@ -88,6 +119,7 @@ class OutputBench:
         if not self.model.can_issue(cycle, desc):
             return
         self.offer = None
+        self.deadline_fields(desc, cycle)
         lane = self.model.issue(cycle, desc)
         start = cycle + LANE_IN_LAT
         self.starts[start] = (lane, desc)
@@ -103,6 +135,7 @@ class OutputBench:
             self.erased += 1
         for index, beat in enumerate(output_model.tile_beats(desc, vectors)):
             beat["issue"] = cycle
+            beat["desc"] = desc
             beat["index"] = index
             beat["count"] = len(output_model.tile_llrs(desc, vectors)) // 16 + 1
             self.expected.append(beat)
@@ -112,11 +145,13 @@ class OutputBench:
         start = self.starts.pop(cycle, None)
         if start is None:
             dut.dsp_lane_start.value = 0
-            dut.dsp_lane_desc.value = pack_desc(random_desc(self.rng))
+            noise = random_desc(self.rng)
+            self.deadline_fields(noise, self.cycle)
+            dut.dsp_lane_desc.value = self.packed(noise)
         else:
             lane, desc = start
             dut.dsp_lane_start.value = 1 << lane
-            dut.dsp_lane_desc.value = pack_desc(desc)
+            dut.dsp_lane_desc.value = self.packed(desc)
         valid = 0
         bus = self.rng.getrandbits(NUM_LANE * LLR_VEC_W)
         for lane, values in self.vectors.pop(cycle, []):
@@ -146,7 +181,9 @@ class OutputBench:
             self.drive_lanes(cycle)
             ready = self.sink_ready()
             dut.m_llr_tready.value = ready
+            dut.tm_cycle.value = self.now(cycle)
             await Timer(1, "ns")
+            self.check_late(cycle)
             valid = int(dut.m_llr_tvalid.value)
             beat_ret = int(dut.out_beat_ret.value)
             tile_ret = int(dut.out_tile_ret.value)
@@ -156,6 +193,26 @@ class OutputBench:
             else:
                 assert tile_ret == 0
             self.model.give_back(beat_ret, tile_ret)
+
+    def check_late(self, cycle):
+        """The late-output pulse of the TLAST beat taken in the cycle before, with its fields."""
+        dut = self.dut
+        expected, self.late_expected = self.late_expected, None
+        pulse = int(dut.out_ev_late_output.value)
+        assert pulse == int(expected is not None), f"cycle {cycle}: late output {pulse}, expected {expected}"
+        if expected is not None:
+            got = dict(alloc=int(dut.out_ev_alloc.value), rnti=int(dut.out_ev_rnti.value),
+                       slot=int(dut.out_ev_slot.value), sym=int(dut.out_ev_sym.value))
+            assert got == expected, f"cycle {cycle}: late output fields {got}, expected {expected}"
+
+    def judge_last(self, cycle, desc):
+        """Late when the beat is taken more than the deadline after the strobe, counted modulo 2^32."""
+        elapsed = (self.now(cycle) - desc["strobe"]) % CYCLE_MOD
+        if elapsed > desc["deadline"]:
+            self.late_expected = {name: desc[name] for name in ("alloc", "rnti", "slot", "sym")}
+            self.late_seen += 1
+        else:
+            self.on_time_seen += 1
 
     def check_beat(self, cycle, tile_ret):
         dut = self.dut
@@ -171,6 +228,8 @@ class OutputBench:
                 mask |= 0xFF << (8 * byte)
         assert data & mask == beat["data"], f"{where}: tdata {data & mask:032x}, expected {beat['data']:032x}"
         assert int(dut.m_llr_tlast.value) == beat["last"], f"{where}: tlast"
+        if beat["last"]:
+            self.judge_last(cycle, beat["desc"])
         assert int(dut.m_llr_tuser.value) == beat["user"], f"{where}: tuser"
         assert tile_ret == beat["tile_end"], f"{where}: tile return"
         if self.check_timing:
@@ -243,6 +302,24 @@ async def output_mixed_one_eight(dut):
     await bench.drain()
     dut._log.info("beats %d, tiles %d", bench.beats_seen, bench.tiles_seen)
     assert bench.tiles_seen > 250
+
+
+@cocotb.test()
+async def output_late_at_the_limit(dut):
+    """Deadlines met exactly, missed by one cycle and across the wrap of the cycle count, under backpressure."""
+    bench = await start(dut, SEED_OUTPUT_LATE)
+    bench.stall_prob = 0.0005
+
+    def limit_fields(desc, cycle):
+        # the tile's last beat is due TILE_LAT cycles after issue with the sink ready
+        desc["strobe"] = (bench.now(cycle) - bench.deadline_rng.randint(0, 3)) % CYCLE_MOD
+        desc["deadline"] = TILE_LAT + bench.deadline_rng.randint(-2, 6)
+
+    bench.deadline_fields = limit_fields
+    await bench.run(12000)
+    await bench.drain()
+    dut._log.info("last beats late %d, on time %d", bench.late_seen, bench.on_time_seen)
+    assert bench.late_seen > 50 and bench.on_time_seen > 50
 
 
 @cocotb.test()

@@ -14,6 +14,7 @@ CLOCK_NS = 10
 NUM_SYM = 14
 SLOT_MOD = 256
 ALL_SEEN = (1 << NUM_SYM) - 1
+CYCLE_MOD = 1 << 32
 SOAK_CYCLES = 20000
 
 
@@ -31,6 +32,9 @@ class TimingModel:
         self.seen = 0
         self.next_symbol = None
         self.stamps = [None] * NUM_SYM
+        # the cycle count is 0 in the first cycle after reset, and the cycle stamps are reset
+        self.cycle = 0
+        self.cycle_stamps = [0] * NUM_SYM
 
     def wr_slot(self):
         return self.pend_slot if self.pend_valid else self.slot_next
@@ -51,6 +55,8 @@ class TimingModel:
             tm_wr_slot=self.wr_slot(),
             tm_ev_slot_skipped=int(bool(self.capture and self.pend_valid)),
             tm_ts=self.stamps[ts_sym] if ts_sym < NUM_SYM else 0,
+            tm_cycle=self.cycle,
+            tm_cycle_ts=self.cycle_stamps[ts_sym] if ts_sym < NUM_SYM else 0,
         )
 
     def edge(self, slot_strobe, symbol_strobe, time_count, slot_load, slot_value, commit_ok):
@@ -79,11 +85,14 @@ class TimingModel:
             self.seen = 1
             self.next_symbol = 1
             self.stamps[0] = time_count
+            self.cycle_stamps[0] = self.cycle
         elif symbol_strobe and self.next_symbol is not None and self.next_symbol < NUM_SYM:
             self.seen |= 1 << self.next_symbol
             self.stamps[self.next_symbol] = time_count
+            self.cycle_stamps[self.next_symbol] = self.cycle
             self.next_symbol += 1
         self.capture = slot_strobe
+        self.cycle = (self.cycle + 1) % CYCLE_MOD
 
         return int(bool(replaced or (not commit and self.wr_slot() != before)))
 
@@ -105,6 +114,7 @@ class TimingBench:
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         await RisingEdge(dut.clk)
+        self.model.cycle = 1
 
     def drive(self, slot_strobe, symbol_strobe, slot_load, slot_value, commit_ok, ts_sym):
         dut = self.dut
