@@ -1,6 +1,7 @@
 -F slv_top.f
 -F slv_macros.f
 checkers/slv_chan_store_chk.sv
+checkers/slv_cover_chk.sv
 checkers/slv_dispatch_chk.sv
 checkers/slv_flow_chk.sv
 checkers/slv_host_chk.sv
