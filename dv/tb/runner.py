@@ -3,11 +3,13 @@ import hashlib
 import os
 from pathlib import Path
 
+import cocotb_tools.runner
 from cocotb_tools.runner import get_runner
 
 from common import slv_runner
 
-# the power-on reset of ClockReset releases after about 13 ns
+# the top build runs while the other workers wait on its lock, so give it every core
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = os.cpu_count() or 1
 
 
 
