@@ -105,7 +105,13 @@ module slv_flow_tb;
       .m_llr_tlast   (m_last),
       .m_llr_tuser   (m_user),
       .out_beat_ret  (beat_ret),
-      .out_tile_ret  (tile_ret)
+      .out_tile_ret  (tile_ret),
+      .tm_cycle      ('0),
+      .out_ev_late_output(),
+      .out_ev_alloc  (),
+      .out_ev_rnti   (),
+      .out_ev_slot   (),
+      .out_ev_sym    ()
   );
 
   slv_flow_chk u_flow_chk (
