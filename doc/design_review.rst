@@ -48,7 +48,7 @@ the test or run that covers it. Tests are named by file and function under
      - Medium
      - A 16-entry side queue in flops holds each tile's TUSER, beat count and
        end-of-packet flag and is part of the credit.
-     - ``top/test_accept_stall.py`` long_sink_stalls_mixed_tiles, bounded proof ``formal/credit.sby``
+     - ``top/test_accept_stall.py`` long_sink_stalls_mixed_tiles, the unbounded credit proof of ``make formal``
    * - 5
      - A sorter that starts after the tenth first child adds five cycles per
        level, which takes the latency past the credit window and the full band
@@ -82,9 +82,10 @@ the test or run that covers it. Tests are named by file and function under
      - Statistics records carry no permutation or allocation index, and the
        next slot's records arrive while the previous slot's ratios are formed.
      - Medium
-     - The statistics unit, when built, takes records that carry the
-       allocation index, slot parity and permutation, into two accumulator sets.
-     - not built, the statistics unit is later work
+     - Every tile record carries the allocation index, the slot number and
+       the permutation, and the statistics unit accumulates into two sets
+       selected by the slot's parity.
+     - ``top/test_top_stats.py`` stats_reversed_columns and stats_two_slots_noise, ``unit/stats/test_stats.py``
    * - R1
      - Symbol 13 of slot N starts one cycle after slot strobe N+1. The commit
        happens at once and symbol 13 is detected as symbol 0 of slot N+1, and
@@ -120,9 +121,9 @@ the test or run that covers it. Tests are named by file and function under
        descriptor.
      - Medium
      - Each tile carries its noise reciprocal and deadline in its descriptor,
-       taken at issue. Statistics, which would need the reciprocal per slot,
-       are later work.
-     - ``top/test_top_slots.py`` noise_reciprocal_per_slot
+       taken at issue, and the tile's statistics record carries the same
+       reciprocal.
+     - ``top/test_top_slots.py`` noise_reciprocal_per_slot, ``top/test_top_stats.py`` stats_two_slots_noise
 
 Ordering plan
 -------------

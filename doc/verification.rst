@@ -194,6 +194,99 @@ build name, for instance a snapshot of one commit.
    * - ``reset_drops_packet_remainder``
      - after reset, the remainder of a cut packet tagged for a later slot is
        dropped rather than held
+   * - ``test_top_events.py``, model tests
+     - the event model alone on hand-made logs: both late-input causes at
+       their boundary cycles, the late-output boundary, the 16-record limit
+       with kind order, a read meeting an arrival and a loss meeting a clear
+   * - ``registers_event_map``
+     - reset values of IN_DEADLINE, EVLOG_STATUS, the record words and
+       counters 8 to 11, IN_DEADLINE byte strobes, EVLOG_STATUS writes taken
+       without error, PSLVERR on writes to the record words and counters, IRQ
+       bits 6 to 8 in the mask, PSLVERR on the holes of the new map with
+       nothing changed, IN_DEADLINE and IRQ_MASK cleared by reset
+   * - ``late_output_long_stall``
+     - a 3,000-cycle sink stall against a deadline of 1,500 cycles: four late
+       last beats, each logged with ``time_count`` of its handshake, an
+       allocation with deadline ``0xFFFF`` not logged, counter LATE_OUTPUT,
+       ``irq`` and its clear
+   * - ``late_output_deadline_boundary``
+     - the sink holds a last beat to exactly its deadline (not logged) and,
+       in the next symbol, to one cycle later (logged with its stamp)
+   * - ``late_input_after_deadline``
+     - first beats accepted exactly IN_DEADLINE cycles after the strobe (not
+       late) and one cycle later (cause 0), IN_DEADLINE lowered by a write in
+       the cycle before a first beat, ``time_count`` jumping ahead and
+       wrapping ``time_lo`` between a strobe and the stamp
+   * - ``late_input_overrun_next_strobe``
+     - strobes in the middle of a symbol and in the cycle of its last
+       handshake (cause 1), and in the cycle of a first handshake (not late)
+   * - ``event_log_overflow_and_drain``
+     - 30 records for 16 places, two records of one cycle for the last place
+       (the lower kind kept), counter EVLOG_LOST, EVLOG_STATUS bit 8 cleared
+       only through byte lane 1, reads of an empty log, IRQ bits 1 and 6 to
+       8 with ``irq``, CNT_CLEAR of counters 8 to 10
+   * - ``event_log_read_meets_arrival``
+     - a read of EVLOG_DATA3 that removes the last record, and one that
+       removes a record of a full log, each in the cycle a record arrives, and
+       a record lost in the cycle of a write clearing EVLOG_STATUS bit 8
+   * - ``event_log_other_kinds``
+     - one record each for a missing TLAST, an early TLAST, a new index (the
+       cycle it is offered), an index out of sequence, a late channel packet
+       and a skipped slot, with their fields and stamps
+   * - ``event_log_reset_mid_traffic``
+     - reset during a symbol with records in the log, a read of EVLOG_DATA3
+       completing on the ready edge, the event registers back to their reset
+       values, the log filled again afterwards
+   * - ``unit/stats_model/test_stats_model.py``
+     - the statistics model alone: the quotient against exact fractions, the
+       value format limits, the best-path window order, SINR and EVM against
+       the NumPy figures on random channels of 1 to 4 layers and every
+       modulation, publication cycles, waiting and replaced pages, a release
+       in a placement cycle, drain, closed and ignored sets, reset
+   * - ``stats_known_channels_sinr``
+     - a diagonal channel whose SINR is 16, 4, 9 and 1, a coupled two-layer
+       channel and a random three-layer one, each with its own noise
+       variance. Every page word equals the model's. Each SINR lies within
+       the NumPy figure's tolerance, which allows 4 LSBs of error on every R
+       diagonal code (rounding to 7 fractional bits, the CORDIC truncations
+       and the residual angle of eight iterations) and 2^-12 for the noise
+       reciprocal and the truncated mantissas. STATS_READY and ``irq`` rise
+       one cycle after the placement
+   * - ``stats_evm_noise_levels``
+     - EVM at four noise levels against the NumPy residual of the sent
+       points (every LLR sign agreeing with them), and EVM 0 for a noiseless
+       single-layer QPSK allocation. The tolerance takes an error of 2 LSBs
+       rms on every Z and R code of a residual row, which bounds the change
+       of a sum of squares ``E`` with error budget ``Q`` by ``2 sqrt(E Q) + Q``
+   * - ``stats_reversed_columns``
+     - channels whose column order is fully reversed by the sorting, SINR
+       falling with the original layer index and every figure on its own
+       layer
+   * - ``stats_two_slots_noise``
+     - noise variances of 0.02 and 0.25 in two slots, slot 1's packet taken
+       while slot 0's last tiles are in the lanes, a page released before
+       the next is placed
+   * - ``stats_three_lanes_forwarding``
+     - tiles of one allocation from the three lanes 8 cycles apart, padded
+       DMRS tiles, three allocations summed in one set
+   * - ``stats_unread_pages_overrun``
+     - four pages with nothing read: waiting page, a replaced page counted in
+       STATS_OVERRUN, a page formed after the one before it, a read in the
+       placement cycle returning the old word, a release in the cycle a page
+       is placed
+   * - ``stats_reset_mid_slot``
+     - reset with partial sums and tiles in the lanes, STATS_STATUS read on
+       the ready edge, the same slot number summed again from zero with
+       publication number 1
+   * - ``stats_layers_and_erasures``
+     - allocations of 1, 2 and 3 layers, one without a tile in the slot, an
+       invalid entry, one without estimates and one with a cut packet, so
+       erased tiles are counted and left out of the sums
+   * - ``stats_back_to_back_slots``
+     - slot 1's symbol 0 waiting behind symbol 13, so the commit comes the
+       cycle after symbol 13 ends, slot 0's last records arrive in the drain
+       while slot 1's first records go to the other set, and both pages hold
+       their own slot's figures
 
 Cover points
 ------------
@@ -220,6 +313,25 @@ Each cover point is reached by the named test and reported in its output.
   (``sink_stall_across_slot_boundary``)
 - reset in mid-symbol, in mid-packet and with an APB access in progress
   (``reset_mid_symbol_and_packet``, ``reset_release_window``)
+- late input of cause 0 and of cause 1, each on its boundary cycle
+  (``late_input_after_deadline``, ``late_input_overrun_next_strobe``)
+- last beat exactly at its deadline and one cycle after it
+  (``late_output_deadline_boundary``)
+- two records of one cycle for the last free place of the event log
+  (``event_log_overflow_and_drain``)
+- a read of EVLOG_DATA3 in the cycle a record arrives, with one record and
+  with a full log, and a loss in the cycle of a clear of bit 8
+  (``event_log_read_meets_arrival``)
+- reset with records in the event log (``event_log_reset_mid_traffic``)
+- page placed while the front page is unread, replaced waiting page, and
+  a release and a read in the placement cycle (``stats_unread_pages_overrun``)
+- statistics records of one allocation 8 cycles apart from the three lanes
+  (``stats_three_lanes_forwarding``)
+- reset with partial statistics sums (``stats_reset_mid_slot``)
+- last records of a slot accepted in the drain while the next slot's
+  records arrive (``stats_back_to_back_slots``)
+- erased tiles and an allocation without tiles on a statistics page
+  (``stats_layers_and_erasures``)
 
 Results
 -------
@@ -280,3 +392,111 @@ took its sources from a fixed path instead of the mutant's copy, and were
 killed once that was corrected, row 22 by the new ``soft_zero_gain`` test.
 Row 16 was killed by the new ``reset_clears_outputs`` QR test. Rows 10 and 19
 are waived as equivalent in use, with their reasons in the table.
+
+Formal proofs
+-------------
+
+The dispatcher and the output unit are proved together with SymbiYosys in the
+harness ``formal/slv_flow_harness.sv``. It builds them with a 16-beat FIFO, a
+4-entry side queue and schedule queue, and a lane latency of two cycles
+(``LLR_LAT_OVERRIDE``), and leaves the lanes out. The output unit takes each
+vector at its scheduled cycle and never reads the lanes' valid flags, so a
+lane contributes nothing but its fixed latency. Descriptors, offers,
+``port_en`` and TREADY are free inputs in every cycle, so the sink is
+arbitrary. The ingest is assumed to offer no tile without valid vectors and
+none with more than four layers. Reset is asserted in the first cycle only.
+
+The harness keeps a record of the tiles in flight, one entry per side-queue
+credit, with the beat count from its own formula, the TLAST flag, the lane and
+the age since issue. A tile's issue number modulo 8 is carried in the low RNTI
+bits, which tells apart the four tiles that can be in flight. Counters follow
+the tiles started on a lane, merged (side-queue entry written), fully written
+into the FIFO and fully sent, and the beat within the tile being written and
+the tile being sent. With a two-cycle lane, the last beat of a tile is written
+at age 38 (``SLV_LANE_IN_LAT + LLR_LAT + 33``), 189 cycles at full size.
+
+Every proof is unbounded, so it covers any number of tiles, any stall of the
+sink and the whole credit loop, from issue through the fixed latency and any
+time in the FIFO to the return. The lemma proof shows by induction that every
+pipeline stage, queue entry, pointer, credit and read-side register agrees
+with the record in every reachable state. The property proofs assume these
+invariants in every cycle and prove their own properties by induction. This
+is sound because the lemma proof assumes none of the properties, and
+``formal/run_formal.py`` skips the property proofs and fails when the lemma
+proof does not pass. The depth of a property proof is the number of cycles
+over which induction runs. The loss proof needs four because its progress
+property looks three cycles back.
+
+.. list-table:: Proofs (``make formal``)
+   :header-rows: 1
+   :widths: 10 56 16 8 10
+
+   * - Proof
+     - Property
+     - Mode, depth
+     - Result
+     - Time (s)
+   * - ``lemmas``
+     - the invariants above, among them that the beat credit equals the FIFO
+       depth less the beats of the tiles in flight plus the beats of the
+       oldest tile already sent, and the side credit the depth less the tiles
+       in flight
+     - induction, 1
+     - pass
+     - 66 (66)
+   * - ``order``
+     - every lane start carries the oldest tile not yet started, exactly
+       ``SLV_LANE_IN_LAT`` after its issue and on the round-robin lane, no lane
+       takes a tile within ``SLV_LANE_PERIOD`` cycles of its previous one,
+       every side-queue write carries the oldest tile not yet merged, and every
+       beat with TVALID belongs to the oldest tile not yet sent
+     - induction, 1
+     - pass
+     - 5 (5)
+   * - ``latency``
+     - the FIFO is written exactly in the cycles in which a beat is due, beat
+       ``j`` of a tile of ``B`` beats at age ``39 - B + j``, so the window ends
+       at the fixed latency, and no two tiles are in the window stage at once
+     - induction, 1
+     - pass
+     - 5 (5)
+   * - ``credit``
+     - the FIFO, side queue and schedule queue never hold more than their
+       depth and are never written when full, and both credits stay within
+       range
+     - induction, 1
+     - pass
+     - 5 (5)
+   * - ``loss``
+     - every handshake takes a written beat of the oldest tile not yet sent,
+       TLAST and ``out_tile_ret`` come with exactly the tile's last beat,
+       ``out_beat_ret`` with every handshake, and a beat written into the FIFO
+       is in the output register three cycles later
+     - induction, 4
+     - pass
+     - 6 (6)
+   * - ``cover``
+     - reachable from reset: an issue held by the beat credit alone, the skid
+       register in use while TREADY is low, a handshake on the LLR port
+     - cover, 40
+     - pass
+     - 156 (154)
+
+The times are the wall-clock times of one ``make formal`` run, 4 minutes 4
+seconds in all, on the shared 8-core machine while other jobs were running,
+with the processor time in parentheses. ``formal/run_formal.py`` prints one
+line per proof with its mode, depth, result and times, gives each proof 300
+seconds, and exits with an error on any result other than a pass. With a
+one-line fault in a copy of the RTL, a beat dropped by the skid register or
+the beat credit returned twice, the lemma proof no longer closes and the run
+fails (``run_formal.py --rtl`` points it at the copy).
+
+The proofs hold for the sizes of the harness only. The full-size FIFO in
+register-file macros, TDATA, TKEEP and a reset in mid-traffic are not in the
+proofs and are left to simulation.
+
+The same properties are written as concurrent assertions at full size in
+``rtl/checkers/slv_flow_chk.sv``, which is bound to ``slv_top`` in every
+top-level simulation. The faults that make each of them fail, in a testbench
+of the two units run by ``python3 formal/run_flow_faults.py``, are listed in
+Output unit, section Formal proofs.

@@ -12,9 +12,10 @@ Verilog-2005 with bound SystemVerilog checkers, for ASAP7 at 368.64 MHz.
                APB4        slot/symbol strobes, time_count
                  |                  |
            +-----v-----+      +-----v------+
-           | slv_host  |<---->| slv_timing |
-           +-----+-----+      +-----+------+
-                 | tables           | capture, commit, bank tags
+           | slv_host  |<---->| slv_timing |  cycle stamps, late-input check
+           | event log |      +-----+------+
+           +-----+-----+            | capture, commit, bank tags
+                 | tables           |
    RE stream +---v-------+    +-----v----------+   channel stream
   ---------->| slv_ingest|<-->| slv_chan_store |<-----------------
              +---+-------+    +-----+----------+
@@ -23,13 +24,15 @@ Verilog-2005 with bound SystemVerilog checkers, for ASAP7 at 368.64 MHz.
              |       slv_dispatch       |  round robin, 40/8-cycle cadence, credit
              +---+---------+---------+--+
                  |         |         |
-            +----v---+ +---v----+ +--v-----+   slv_lane x3:
-            | lane 0 | | lane 1 | | lane 2 |   slv_qr -> slv_kbest (slv_ped_sort) -> slv_soft
-            +----+---+ +---+----+ +--+-----+
+            +----v---+ +---v----+ +--v-----+   slv_lane x3: slv_qr -> slv_kbest
+            | lane 0 | | lane 1 | | lane 2 |   (slv_ped_sort) -> slv_soft, and
+            +----+---+ +---+----+ +--+-----+   slv_lane_quality records
                  |         |         |
+                 |  tile records     +-------> slv_stats: SINR and EVM per slot,
+                 |         |         |         page read through slv_host
              +---v---------v---------v--+
-             |        slv_output        |  fixed windows, packing, 128-beat FIFO
-             +------------+-------------+
+             |        slv_output        |  fixed windows, packing, 128-beat FIFO,
+             +------------+-------------+  late-output check
                           | LLR stream (AXI4-Stream, TUSER: UE, slot, symbol, time)
                           v
 ```
@@ -51,6 +54,12 @@ Verilog-2005 with bound SystemVerilog checkers, for ASAP7 at 368.64 MHz.
   LLRs with relaxed clipping.
 - One fixed latency for every mode and channel, with credit-based issue so
   the lanes never stall.
+- Late-input and late-output checks counted in cycles from each symbol
+  strobe, and a 16-record event log of late, framing, late-channel and
+  skipped-slot events stamped with the radio time of the cycle they arose in.
+- Quality statistics: per-UE, per-layer post-detection SINR and EVM from
+  every tile's R diagonal, noise reciprocal and best path, published once per
+  slot on a double-buffered register page.
 
 The design is described in `doc/specification.rst` (with a chapter per unit),
 the ports and registers in `doc/interface.rst`, the review findings in
