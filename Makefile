@@ -14,7 +14,8 @@ SLANG_LINT = slang --top slv_top -Irtl/include --error-limit=50
 
 all: lint test elab
 
-ci: lint test elab mutants
+# coverage comes last, so a miss of its limits leaves every other result in the log
+ci: lint test-coverage elab formal mutants coverage
 
 lint:
 	$(VERILATOR_LINT) rtl/lint/verilator.vlt -F rtl/slv_top.f -F rtl/slv_macros.f
