@@ -21,3 +21,8 @@ SYNTH_CMD = gatesyn tools/synth.tcl $(SYNTH_TOP) $(SYNTH_DIR) rtl/slv_top.f \
   syn/constraints.sdc $(NPROC) $(SYNTH_MEMORY_BITS) $(SYNTH_GOAL) $(ASAP7_SLOW_LIBS)
 
 TOOLS_VERSION_CMD = gatesyn --version; poppy --version; eqcheck --version; laypnr -version
+
+# synthesis for layout, the stock flow of OpenROAD-flow-scripts on laypnr and
+# eqcheck of the routed netlist against the RTL, for one unit into PNR_DIR/unit
+NUM_CORES ?= 4
+PNR_CMD = tools/pnr.sh $(1) $(PNR_DIR)/$(1) $(NUM_CORES) $(SYNTH_MEMORY_BITS) $(SYNTH_GOAL) $(ASAP7_SLOW_LIBS)
