@@ -276,6 +276,210 @@ Findings
        that reaches 3 fails. Synthesis still reports the read, because it
        does not read the checkers.
 
+Placement and routing
+---------------------
+
+Every unit under 40,000 cells is placed and routed whole by the stock
+OpenROAD-flow-scripts flow on the ASAP7 platform, starting from the netlist of
+synthesis. All units share ``syn/config.mk``, with the unit as
+``DESIGN_NAME``, and ``syn/constraints.sdc`` as it stands for synthesis. The
+layout is timed at two corners, WC with the SS libraries and BC with the FF
+libraries, with propagated clocks and the parasitics extracted from the
+routed layout. Synthesis for layout keeps every register in its own polarity
+and keeps its inner stages for the equivalence check, and is otherwise the
+same as ``make synth``.
+
+.. list-table:: Settings of ``syn/config.mk``
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - Corners
+     - ``WC`` and ``BC``, the macros' own libraries at both
+   * - ``CORE_UTILIZATION``
+     - 45 %
+   * - ``PLACE_DENSITY``
+     - 0.55
+   * - ``MACRO_PLACE_HALO``
+     - 2 um by 2 um
+   * - ``PLACE_PINS_ARGS``
+     - pins on every track
+   * - ``POST_CTS_TCL``
+     - ``syn/hold_repair.tcl``
+   * - ``POST_FINAL_REPORT_TCL``
+     - ``syn/layout_report.tcl``
+
+``slv_dispatch`` and ``slv_ingest`` have about 2,500 port bits, which is more
+than every second track of their die edge holds, so pins are placed on every
+track. The stock hold repair stops after adding a fifth of the instance
+count in buffers, which leaves hundreds of hold violations at BC. The hook
+after clock tree synthesis therefore repeats the repair with a higher limit
+before routing.
+
+A unit passes when every signal net is routed, the router reports no DRC
+violation, and the worst setup and hold slack are not negative at WC or at
+BC. ``syn/check_layout.py`` reads these figures from the reports of the flow
+and prints one line for each unit. A missing report or figure fails the
+unit. The routed netlist must also be proved equal to the RTL, and only a
+completed proof passes. The proof matches registers by their function rather
+than by name and lets the RTL start in any state that serves, so it covers
+the buffers, resizing and rebuilt logic of the layout.
+
+.. code-block:: sh
+
+   make pnr BUILD=/work/build NUM_CORES=4
+   make pnr PNR_UNITS=slv_timing BUILD=/work/build
+
+Each unit is laid out in ``$(BUILD)/pnr/<unit>``. The variables and the files
+of a run are listed in ``tools/README.rst``.
+
+Layout results
+~~~~~~~~~~~~~~
+
+The figures below were measured with ``make pnr`` at its default settings
+on the RTL of commit ``fd24685``, with 4 threads. Cells and area are those
+of the routed layout, with the hold buffers and tap cells and without the
+fill. Utilization is that area over the core area. Slacks are in ps.
+
+.. list-table:: Size after routing
+   :header-rows: 1
+
+   * - Unit
+     - Cells after synthesis
+     - Cells after routing
+     - Hold buffers
+     - Area (um²)
+     - Utilization
+   * - ``slv_dispatch``
+     - 6,456
+     - 13,354
+     - 3,834
+     - 1,462
+     - 70 %
+   * - ``slv_timing``
+     - 3,997
+     - 7,676
+     - 2,764
+     - 942
+     - 63 %
+   * - ``slv_host``
+     - 22,188
+     - 37,693
+     - 10,223
+     - 4,833
+     - 60 %
+   * - ``slv_output``
+     - 40,017
+     - 68,421
+     - 21,525
+     - 8,336
+     - 61 %
+   * - ``slv_chan_store``
+     - 15,579
+     - 39,053
+     - 9,593
+     - 48,452
+     - 47 %
+   * - ``slv_ingest``
+     - 6,492
+     - 12,368
+     - 2,599
+     - 1,382
+     - 66 %
+
+.. list-table:: Worst slack, routing and equivalence
+   :header-rows: 1
+
+   * - Unit
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Routed nets
+     - DRC
+     - Equivalence
+     - Run time (s)
+   * - ``slv_dispatch``
+     - +307
+     - +40
+     - +684
+     - +8
+     - 14,166
+     - 0
+     - equivalent
+     - 98
+   * - ``slv_timing``
+     - +604
+     - +51
+     - +826
+     - +8
+     - 7,400
+     - 0
+     - equivalent
+     - 84
+   * - ``slv_host``
+     - +486
+     - +16
+     - +799
+     - +5
+     - 37,008
+     - 0
+     - equivalent
+     - 175
+   * - ``slv_output``
+     - +899
+     - +24
+     - +970
+     - +7
+     - 67,913
+     - 628
+     - equivalent
+     - 288
+   * - ``slv_chan_store``
+     - +499
+     - +70
+     - +843
+     - +7
+     - 36,217
+     - 0
+     - equivalent
+     - 248
+   * - ``slv_ingest``
+     - +234
+     - +25
+     - +715
+     - +7
+     - 14,051
+     - 0
+     - equivalent
+     - 99
+
+The run time is that of the whole target for one unit, with synthesis, the
+layout and the equivalence check.
+
+Open layout failures
+~~~~~~~~~~~~~~~~~~~~
+
+``slv_output`` fails the router DRC with 628 violations. All of them lie on
+M4 at the edge of the two ``fakeregfile_128x64`` macros, between the wires
+that reach the signal pins and the ends of the power pins. The abstract of
+the macro places its signal pins 24 nm from the ends of its M4 power pins,
+which leaves no room for the end-of-line and corner spacing rules. A global
+routing halo of two gcells around the macros was tried and did not change
+the count. The fix belongs in the abstract of the register file, and no
+setting of the flow was found to clear it.
+
+``slv_output`` also synthesizes to 40,017 cells, just over the limit for a
+unit laid out whole. Its figures above are of a whole layout and do not
+replace the layout at reduced size that the rule asks for.
+
+Hold repair adds 1.5 to 3.3 hold buffers for every register, and the cell
+count after routing is 1.7 to 2.5 times that of synthesis. The reason is the
+50 ps clock uncertainty, which ``syn/constraints.sdc`` applies to hold as well
+as to setup. At BC a
+register's clock-to-output delay alone is about 40 ps, so nearly every short
+path needs a buffer.
+
 Not run
 -------
 

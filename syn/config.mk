@@ -1,14 +1,15 @@
-export DESIGN_NAME = slv_top
+export DESIGN_NAME ?= slv_top
 export PLATFORM = asap7
 export DESIGN_NICKNAME = salavan_mimo
 
-export VERILOG_FILES = $(sort $(wildcard $(DESIGN_HOME)/../rtl/common/*.v) \
-                              $(wildcard $(DESIGN_HOME)/../rtl/front/*.v) \
-                              $(wildcard $(DESIGN_HOME)/../rtl/lane/*.v) \
-                              $(wildcard $(DESIGN_HOME)/../rtl/back/*.v)) \
-                       $(DESIGN_HOME)/../rtl/slv_top.v
-export VERILOG_INCLUDE_DIRS = $(DESIGN_HOME)/../rtl/include
-export SDC_FILE = $(DESIGN_HOME)/constraints.sdc
+export VERILOG_FILES = $(sort $(wildcard $(DESIGN_DIR)/../rtl/common/*.v) \
+                              $(wildcard $(DESIGN_DIR)/../rtl/front/*.v) \
+                              $(wildcard $(DESIGN_DIR)/../rtl/lane/*.v) \
+                              $(wildcard $(DESIGN_DIR)/../rtl/stats/*.v) \
+                              $(wildcard $(DESIGN_DIR)/../rtl/back/*.v)) \
+                       $(DESIGN_DIR)/../rtl/slv_top.v
+export VERILOG_INCLUDE_DIRS = $(DESIGN_DIR)/../rtl/include
+export SDC_FILE = $(DESIGN_DIR)/constraints.sdc
 
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
                          $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
@@ -25,3 +26,10 @@ export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export SYNTH_HIERARCHICAL = 1
+
+# pins on every track: slv_dispatch and slv_ingest have more port bits than
+# every second track of their die edge holds
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+export POST_CTS_TCL = $(DESIGN_DIR)/hold_repair.tcl
+export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/layout_report.tcl
