@@ -22,7 +22,7 @@ lint:
 	$(SLANG_LINT) -F rtl/slv_top.f -F rtl/slv_macros.f
 
 test:
-	cd dv && python3 -m pytest -n $(NPROC) -q -rxXs tests
+	cd dv && python3 -m pytest -n $(NPROC) -q -rxXs tests/unit tests/top
 
 test-unit:
 	cd dv && python3 -m pytest -n $(NPROC) -q -rxXs tests/unit
