@@ -483,6 +483,7 @@ path needs a buffer.
 Not run
 -------
 
-Placement and routing, the fast corner, hold timing, equivalence of the
-netlists to the RTL and simulation of the netlists have not been run. The
-figures above are estimates of synthesis alone.
+Placement and routing, both corners and equivalence have been run only for
+the six units of the layout results. The units above 40,000 cells have not
+been laid out, and simulation of the netlists has not been run. The synthesis
+figures of the other units are estimates of synthesis alone.

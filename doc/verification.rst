@@ -104,6 +104,19 @@ LLR values are compared bit for bit when the lane model is importable. The
 environment variable ``SLV_LLR_AGNOSTIC=1`` leaves them out, and then only the
 zero LLRs of erased tiles are compared. Each run reports which mode it used.
 
+The deadline checks and the event log are modelled in the same file. The
+model records the cycle of every symbol strobe, tracks IN_DEADLINE, raises the
+late-input conditions from the RE handshakes and strobes, and takes the other
+logged kinds from the conditions it already predicts. After a run it adds the
+late-output conditions from the observed TLAST handshakes and replays the log
+against the APB reads: 16 places, records of one cycle in kind order, a
+removal freeing its place in the same cycle, and a record entering 3 cycles
+after its condition. Counter and interrupt reads within 16 cycles of a
+condition are left undecided, because their latency is not specified. The
+statistics page is predicted bit for bit by ``dv/model/stats_model.py`` from
+the lane model's records, with the publication time taken from the commit
+cycle.
+
 The model also flags transfers that the specification says must wait: a
 symbol's first beat taken before its strobe or with no table to commit, a
 channel beat taken while its tag is ahead of the write bank, and any transfer
@@ -333,6 +346,21 @@ Each cover point is reached by the named test and reported in its output.
 - erased tiles and an allocation without tiles on a statistics page
   (``stats_layers_and_erasures``)
 
+Coverage
+--------
+
+``make test-coverage`` runs the whole suite with Verilator's line and branch
+coverage on, and every simulation writes its data into
+``$(BUILD)/coverage/runs``. ``make coverage`` merges the data and counts the
+lines and branches of ``rtl/`` (the checkers and the simulation models of the
+macros are left out). It fails below 90% for either figure, on a run that left
+no data, on a line of the merged file that it cannot parse and on an exclusion
+without a reason or without a match. The exclusions are listed with their
+reasons in ``dv/coverage/exclusions.csv``. The cover properties of
+``rtl/checkers/slv_cover_chk.sv`` are counted in the same report, and a cover
+point that no run reaches fails it. CI runs the tests only once, with coverage
+on.
+
 Results
 -------
 
@@ -368,6 +396,17 @@ Known issues
      - The raw bit-error rate at the highest SNR of each modulation is above
        1.25 times the reference's (see the acceptance results). Marked as
        expected failures with the measured ratio.
+
+The smallest deadline margin of the four-symbol run was 94 cycles in
+``four_symbols_sink_80_percent`` and 96 in ``four_symbols_tight_deadlines``,
+with the same traffic. The cause is not isolated. Both tests pass, because
+they compare the log with the model built from their own handshakes.
+
+The statistics model cannot place the records of erased tiles issued after
+an early end of a symbol, so the statistics tests keep early ends away from
+allocated tiles. No top-level test covers a commit whose statistics set is
+still being formed (the unit test does), a clear of counter STATS_OVERRUN or
+the publication number passing 65,535.
 
 The model takes the earliest possible commit, so tests keep channel packets
 away from the few cycles around a commit, where the model and the design may

@@ -236,7 +236,7 @@ pipeline. The figures come from the command of the synthesis target
 (``make synth``) with ``SYNTH_TOP=slv_soft``, run on the three ``slv_soft*.v``
 files only, with the three-way minimum of the column-0 bits in place. Before
 buffering, the latest path is the candidate distance input to the stored
-minima (-424 ps). Placement and routing have not been run.
+minima (-424 ps). The soft-output unit has not been laid out on its own.
 
 Checker
 -------

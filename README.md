@@ -74,8 +74,9 @@ make lint test elab
 ```
 
 `.ci/run` installs the Python packages of `dv/requirements.txt` and runs
-`make ci`, which is `lint`, `test`, `elab` and `mutants`. `make synth` and
-`make formal` run outside CI.
+`make ci`: `lint`, the tests with coverage on (`test-coverage`), `elab`,
+`formal`, `mutants` and the coverage report (`coverage`). `make synth` and
+`make pnr` run outside CI.
 
 ## Measured results
 
@@ -88,18 +89,23 @@ make lint test elab
 | Raw BER over reference, 16/64/256-QAM, three SNRs each | 1.07, 1.09, 1.60 / 1.12, 1.11, 1.46 / 1.07, 1.23, 2.09 | at most 1.25 | `make test` (`test_accept_soft.py`) |
 | One layer against py3gpp's demodulator | within 1.08 LSB | within quantization | `make test` (`test_accept_py3gpp.py`) |
 | Synthesis of `slv_top`, slow corner, 2.713 ns | 1,874,773 cells, +75 ps by the layout estimate | no negative slack | `make synth` |
-| Bounded proofs of order, credit and write offset | pass at 64, 60 and 100 cycles | pass | `make formal` |
+| Proofs of order, exact latency, credit and loss on the dispatcher and output unit | pass, unbounded (k-induction) | pass | `make formal` |
+| Layout of `slv_dispatch`, `slv_timing`, `slv_host`, `slv_chan_store`, `slv_ingest` | every net routed, no router DRC violation, worst setup +234 ps (WC), worst hold +5 ps (BC), each routed netlist equivalent to its RTL | no violation, no negative slack at WC and BC | `make pnr` |
+| Layout of `slv_output` | timing met at both corners and equivalent, but 628 router DRC violations at the register-file macro edges | no DRC violation | `make pnr` |
 
-Placement and routing, the fast corner, equivalence checking and gate-level
-simulation have not been run.
+The units above 40,000 cells have not been laid out, and gate-level
+simulation has not been run. `doc/synthesis.rst` has the per-unit layout
+figures.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| BER ratio above 1.25 at the highest SNR of every modulation (`test_accept_soft.py`, expected failures) | A floating-point K-best with K=10 misses by the same amount on the same vectors, so the list size rather than the datapath limits it |
-| 256-QAM fixed-point QR loses 1.21x in symbol error rate against floating point | Eight CORDIC iterations limit the angle resolution, and more do not fit 40 cycles |
-| Deadline checks, late-input and late-output events, the event log | Not built. The deadline is carried with every tile for them |
-| Quality statistics (SINR and EVM per UE and layer) | Not built |
-| Placement and routing, equivalence, gate-level simulation, coverage target | Not run |
-| The test suite runs far past the ten-minute aim | The top-level Verilator build of about 1.9 million cells takes minutes, and the acceptance tests simulate full symbols |
+| BER ratio above 1.25 at the highest SNR of every modulation (`test_accept_soft.py`, expected failures) | The detection order study (QR engine chapter, `python3 dv/model/ordering_study.py`) finds no order that keeps the CORDIC QR and reaches 1.25. The only option that does on the test's vectors, a pivoted Cholesky in place of the CORDIC QR that the requirements name, still gives 1.35 at 64-QAM 22 dB on a ten-times sample. It is planned and reviewed but not built until that change of architecture is agreed |
+| The quadrature bits of the last level (b1, b3, b5, b7 of 256-QAM) have no counter-hypothesis of their own | Only the in-phase bits of the last level get one. In 400 model vectors of 256-QAM, b1 was at the clip value in 214 |
+| Units above 40,000 cells are not laid out, `slv_output` has 628 router DRC violations at its register-file macros, and no netlist has been simulated | The violations come from signal pins 24 nm from the macro's power pin ends in its LEF, which a routing halo did not clear |
+| Mutant rows for the event log, the deadline checks and the statistics unit | Not drawn yet. The table's 30 rows cover the units that existed when it was drawn |
+| Event-log and statistics cover points of the test plan are not cover properties yet | They are reached by the named tests, but the coverage report counts only the properties of `slv_cover_chk.sv` |
+| The test suite runs far past its ten-minute aim, and its time on a two-core machine has not been measured | The top-level Verilator build of about 1.9 million cells takes 20 minutes on its own, and the acceptance tests simulate full symbols |
+| Records of a slot whose statistics set is still being formed are dropped without a count | Reached only when two commits come closer than the drain and formation time (about 2,300 cycles) |
+| The smallest deadline margin of the four-symbol run was 94 cycles in one test and 96 in another with the same traffic | Not isolated. The two tests write different registers before the traffic, which may shift the sink's random ready pattern against it |
