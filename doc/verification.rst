@@ -364,6 +364,17 @@ on.
 Results
 -------
 
+The whole suite was run with ``make ci`` from a clean clone with coverage on,
+before the test list was ordered unit tests first. The tests gave 126 passed
+and 3 expected failures (the soft-accuracy tests below) in 47 minutes on 8
+workers, of which the top-level build took 23 minutes. ``make coverage`` on
+that run gave 99.7% of lines and 99.9% of branches with every cover point
+reached, after the two RAM wrappers were added to the exclusions. The proofs
+of ``make formal`` passed in 4 minutes.
+
+The earlier run below is kept for its figures.
+
+
 The whole suite (unit and top-level tests, random initial state) was run with
 ``make test`` at the commit that added the checkers' reset arming. The
 top-level build then bound every checker but those of the K-best search and

@@ -89,6 +89,7 @@ make lint test elab
 | Raw BER over reference, 16/64/256-QAM, three SNRs each | 1.07, 1.09, 1.60 / 1.12, 1.11, 1.46 / 1.07, 1.23, 2.09 | at most 1.25 | `make test` (`test_accept_soft.py`) |
 | One layer against py3gpp's demodulator | within 1.08 LSB | within quantization | `make test` (`test_accept_py3gpp.py`) |
 | Synthesis of `slv_top`, slow corner, 2.713 ns | 1,874,773 cells, +75 ps by the layout estimate | no negative slack | `make synth` |
+| Line and branch coverage of the RTL over the whole suite | 99.7% of lines, 99.9% of branches, every cover point of `slv_cover_chk.sv` reached | at least 90% each | `make test-coverage`, `make coverage` |
 | Proofs of order, exact latency, credit and loss on the dispatcher and output unit | pass, unbounded (k-induction) | pass | `make formal` |
 | Layout of `slv_dispatch`, `slv_timing`, `slv_host`, `slv_chan_store`, `slv_ingest` | every net routed, no router DRC violation, worst setup +234 ps (WC), worst hold +5 ps (BC), each routed netlist equivalent to its RTL | no violation, no negative slack at WC and BC | `make pnr` |
 | Layout of `slv_output` | timing met at both corners and equivalent, but 628 router DRC violations at the register-file macro edges | no DRC violation | `make pnr` |
