@@ -26,3 +26,6 @@ TOOLS_VERSION_CMD = gatesyn --version; poppy --version; eqcheck --version; laypn
 # eqcheck of the routed netlist against the RTL, for one unit into PNR_DIR/unit
 NUM_CORES ?= 4
 PNR_CMD = tools/pnr.sh $(1) $(PNR_DIR)/$(1) $(NUM_CORES) $(SYNTH_MEMORY_BITS) $(SYNTH_GOAL) $(ASAP7_SLOW_LIBS)
+
+# team tools that CI needs on the path
+TEAM_TOOLS_CI = gatesyn
