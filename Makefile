@@ -75,6 +75,15 @@ pnr:
 	python3 syn/check_layout.py --build $(PNR_DIR) $(PNR_UNITS) || status=1; \
 	exit $$status
 
+CI_TOOLS = verilator verilator_coverage slang sby yosys bitwuzla $(TEAM_TOOLS_CI)
+
+.PHONY: tools-check
+
+tools-check:
+	@for tool in $(CI_TOOLS); do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool" >&2; exit 1; }; \
+	done
+
 tools-version:
 	$(TOOLS_VERSION_CMD)
 
