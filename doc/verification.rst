@@ -443,6 +443,16 @@ killed once that was corrected, row 22 by the new ``soft_zero_gain`` test.
 Row 16 was killed by the new ``reset_clears_outputs`` QR test. Rows 10 and 19
 are waived as equivalent in use, with their reasons in the table.
 
+In the ``make ci`` run from a clean clone, 25 rows were killed, rows 10 and 19
+survived as waived, and rows 25 to 27 of the lane no longer matched their
+lines after the lane gained its statistics output. Rows 25 and 27 were moved
+to their new lines. Row 26 left the table, because the Z read it changed is
+now a case on the vector number and its line is gone. A second draw (seed name
+``mutant_draw_after_lane_refit``) added row 31 in the statistics unit and row
+32 in the lane, so the table keeps 15 rows of control logic and 15 of the
+datapath. Rows 25, 27, 31 and 32 were then run alone and all four were
+killed. The event log has no row yet.
+
 Formal proofs
 -------------
 

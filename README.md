@@ -105,7 +105,7 @@ figures.
 | BER ratio above 1.25 at the highest SNR of every modulation (`test_accept_soft.py`, expected failures) | The detection order study (QR engine chapter, `python3 dv/model/ordering_study.py`) finds no order that keeps the CORDIC QR and reaches 1.25. The only option that does on the test's vectors, a pivoted Cholesky in place of the CORDIC QR that the requirements name, still gives 1.35 at 64-QAM 22 dB on a ten-times sample. It is planned and reviewed but not built until that change of architecture is agreed |
 | The quadrature bits of the last level (b1, b3, b5, b7 of 256-QAM) have no counter-hypothesis of their own | Only the in-phase bits of the last level get one. In 400 model vectors of 256-QAM, b1 was at the clip value in 214 |
 | Units above 40,000 cells are not laid out, `slv_output` has 628 router DRC violations at its register-file macros, and no netlist has been simulated | The violations come from signal pins 24 nm from the macro's power pin ends in its LEF, which a routing halo did not clear |
-| Mutant rows for the event log, the deadline checks and the statistics unit | Not drawn yet. The table's 30 rows cover the units that existed when it was drawn |
+| The event log and the deadline checks have no mutant row, and the statistics unit has one | The table's rows were drawn before these were built, and a later draw added only one statistics row |
 | Event-log and statistics cover points of the test plan are not cover properties yet | They are reached by the named tests, but the coverage report counts only the properties of `slv_cover_chk.sv` |
 | The test suite runs far past its ten-minute aim, and its time on a two-core machine has not been measured | The top-level Verilator build of about 1.9 million cells takes 20 minutes on its own, and the acceptance tests simulate full symbols |
 | Records of a slot whose statistics set is still being formed are dropped without a count | Reached only when two commits come closer than the drain and formation time (about 2,300 cycles) |
