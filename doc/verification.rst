@@ -449,7 +449,7 @@ lines after the lane gained its statistics output. Rows 25 and 27 were moved
 to their new lines. Row 26 left the table, because the Z read it changed is
 now a case on the vector number and its line is gone. A second draw (seed name
 ``mutant_draw_after_lane_refit``) added row 31 in the statistics unit and row
-32 in the lane, so the table keeps 15 rows of control logic and 15 of the
+32 in the lane, so the table holds 31 rows, 16 of control logic and 15 of the
 datapath. Rows 25, 27, 31 and 32 were then run alone and all four were
 killed. The event log has no row yet.
 
