@@ -428,9 +428,9 @@ is not reached.
 Mutants
 -------
 
-``dv/mutants/mutants.csv`` lists 30 deliberate test bugs: one-line faults in
+``dv/mutants/mutants.csv`` lists 31 deliberate test bugs: one-line faults in
 the RTL, drawn with ``shuf`` by ``dv/mutants/draw_mutants.py`` from the
-units' sources, three per unit, 15 in control logic and 15 in the datapath,
+units' sources (three per unit in the first draw, half in control logic),
 each with its old text, new text and the unit test that must catch it.
 ``make mutants`` applies each to a copy of ``rtl/`` and runs that test. A
 build error or a wall-clock time-out does not count as a kill. The units
