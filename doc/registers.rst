@@ -31,7 +31,8 @@ Register map
      - ID
      - RO
      - ``0x534C0100``
-     - block identifier
+     - ``[31:16]`` block code ``0x534C``, ``[15:8]`` major and ``[7:0]``
+       minor release number (release 1.0)
    * - ``0x004``
      - SLOT_NEXT
      - RW

@@ -26,6 +26,9 @@
 #define SLV_REG_STATS_BASE 0x400u
 
 #define SLV_ID_VALUE 0x534C0100u
+#define SLV_ID_CODE(id) (((id) >> 16) & 0xFFFFu)
+#define SLV_ID_MAJOR(id) (((id) >> 8) & 0xFFu)
+#define SLV_ID_MINOR(id) ((id) & 0xFFu)
 
 /* counters */
 #define SLV_CNT_INVALID_DESC 0

@@ -23,6 +23,7 @@ localparam [11:0] SLV_REG_ACTIVE_BASE = 12'h200;
 localparam [11:0] SLV_REG_PENDING_BASE = 12'h300;
 localparam [11:0] SLV_REG_STATS_BASE = 12'h400;
 
+// block code, major and minor release (1.0)
 localparam [31:0] SLV_ID_VALUE = 32'h534C_0100;
 
 // counters, one word each from SLV_REG_CNT_BASE

@@ -44,6 +44,8 @@ async def registers_first_access_and_map(dut):
                     first.cycle, env.clock.ready_cycle)
     assert first.cycle == env.clock.ready_cycle, "an access waiting over the release must complete on the ready edge"
     assert first.data == spec.SLV_ID_VALUE and not first.slverr
+    # block code and release 1.0 as the register map gives them
+    assert (first.data >> 16, (first.data >> 8) & 0xFF, first.data & 0xFF) == (0x534C, 1, 0)
 
     errors = []
 
