@@ -139,7 +139,8 @@ layers, sorted position n-1 (the root of the search) takes the layer whose
 removal leaves the remaining set with the smallest Gram minor, which is the
 layer with the largest post-cancellation norm. Positions n-2 down to 1 repeat
 the rule on the layers left, and position 0 takes the last one. For
-orthogonal columns this is the order of increasing column norm.
+orthogonal columns of clearly different norms this is the order of
+increasing column norm.
 
 The order is computed in integers, and the model follows the same steps. In
 the steps below ``>>`` is an arithmetic shift right (rounding towards minus
@@ -150,10 +151,13 @@ infinity) and every other operation is exact.
    of the squares of the in-phase and quadrature codes of H[r][l] (at most 34
    bits). For every pair l < m the cross term g_lm = sum over r of
    conj(H[r][l]) H[r][m] has the real part
-   sum(re_l re_m + im_l im_m) and the imaginary part sum(re_l im_m - im_l re_m).
+   sum(re_l re_m + im_l im_m) and the imaginary part sum(re_l im_m - im_l re_m),
+   each 35 bits signed.
 2. The block shift s is the bit length of (d_0 | d_1 | d_2 | d_3) minus 16,
-   or 0 if that is negative. D_l = d_l >> s is 16 bits unsigned, and
-   A_lm = Re(g_lm) >> s and B_lm = Im(g_lm) >> s are 17 bits signed.
+   from -16 to 18. D_l = d_l >> s, A_lm = Re(g_lm) >> s and
+   B_lm = Im(g_lm) >> s, where a negative s shifts left by -s, which is exact.
+   D_l is 16 bits unsigned and A_lm and B_lm are 17 bits signed, so a weak
+   channel keeps the same relative precision as a strong one.
 3. For every pair l < m, P_lm = A_lm^2 + B_lm^2 and the 2x2 minor
    M_lm = D_l D_m - P_lm (35 bits signed).
 4. For every triple i < j < k, with the narrowed values Mn = M >> 16,
@@ -161,21 +165,28 @@ infinity) and every other operation is exact.
    Ti = (A_ij B_jk + B_ij A_jk) >> 16, the 3x3 minor is
    C_ijk = D_i Mn_jk - D_j Pn_ik - D_k Pn_ij + 2 (Tr A_ik + Ti B_ik).
    Tr and Ti are the real and imaginary parts of g_ij g_jk, so the last term
-   is 2 Re(g_ij g_jk conj(g_ik)).
+   is 2 Re(g_ij g_jk conj(g_ik)). Mn, Tr and Ti are 19 bits signed, Pn is 18
+   bits unsigned and C fits 34 bits signed. The partial sums are formed
+   without wrapping.
 5. The minor of a set is C for three layers, M for two and D for one. S
    starts as the active layers. For p from n-1 down to 1, position p takes
-   the layer l of S for which the minor of S without l is smallest. Equal
-   minors are resolved towards the higher layer index, so the lower index
-   ends nearer position 0. The layer is removed from S, and position 0 takes
-   the layer that remains.
+   the layer l of S for which the minor of S without l is smallest, compared
+   as signed values, because rounding can make a minor slightly negative.
+   Equal minors are resolved towards the higher layer index, so the lower
+   index ends nearer position 0. The layer is removed from S, and position 0
+   takes the layer that remains.
 
 Inactive layers keep their own index as their position and their columns are
 forced to zero, so their R rows and columns are zero and their tree levels
 are idle downstream. A ``qr_in_layers`` of 0 or above 4 is not legal. It is
-handled deterministically (no active layer, or all four). A zero channel
-gives equal minors everywhere and so the identity order. Two equal columns
-give zero minors for every set that holds both, so one of the two is never
-detected at the root.
+handled deterministically: 0 gives n = 0 (every column zero, identity order)
+and 5 to 7 give n = 4. A zero channel gives equal minors everywhere and so
+the identity order. A zero or repeated column makes every minor that holds it
+zero or nearly zero, so the order among such columns follows the rounding of
+step 4 and the tie rule. Every order gives a correct R and z, and the
+permutation is checked against the model. The rounding of step 4 can also
+swap two layers whose minors lie within a few parts in 2^16 of each other,
+which costs nothing measurable in detection.
 
 The computation takes five more cycles in front of the rotations than the
 norm ranking it replaced, which is included in ``SLV_QR_LAT``.
