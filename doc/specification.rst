@@ -98,7 +98,7 @@ Units
      - one sorted QR engine, one K-best search and one soft-output unit
    * - Sorted QR engine
      - ``slv_qr``
-     - column ordering and the real-valued 8x8 CORDIC QR with four Z vectors
+     - detection order and the real-valued 8x8 CORDIC QR with four Z vectors
    * - K-best search
      - ``slv_kbest``
      - eight real levels with PE-I and PE-II, discarded-path completion
@@ -155,7 +155,7 @@ sum of these figures.
 Latency
 -------
 
-The tile latency is **192 cycles**. It is counted from the handshake of the RE
+The tile latency is **197 cycles**. It is counted from the handshake of the RE
 beat that completes a tile to the handshake of the tile's last LLR beat, with
 the sink always ready, and it is the same for every layer count, modulation,
 noise level and channel. The tile's beats are accepted in consecutive cycles
@@ -171,9 +171,9 @@ localparam in the include files.
    * - Issue to lane start (channel read)
      - ``SLV_LANE_IN_LAT``
      - 3
-   * - Column ordering and QR with four Z vectors
+   * - Detection order and QR with four Z vectors
      - ``SLV_QR_LAT``
-     - 44
+     - 49
    * - Wait of the tile's fourth vector for the search
      - ``3 x SLV_VEC_PERIOD``
      - 30
@@ -188,13 +188,13 @@ localparam in the include files.
      - 6
    * - Total
      - ``SLV_TILE_LAT``
-     - 192
+     - 197
 
 The figure is measured on every tile of the exact-latency acceptance test
 (``dv/tests/top/test_accept_latency.py``, run by ``make test``).
 
 With tiles of eight beats, the 128-beat output credit covers 208 cycles of
-tiles in flight, so a latency of 192 cycles keeps the full issue rate with the
+tiles in flight, so a latency of 197 cycles keeps the full issue rate with the
 sink always ready.
 
 Allocations and the slot timeline
@@ -380,9 +380,11 @@ and the side-queue entry returns with the tile's last beat.
 Lane
 ----
 
-The sorted QR engine computes the four complex column norms of H, orders the
-active layer columns by norm (weakest first, so the strongest layer is
-detected at the root), and decomposes the permuted matrix. Inactive layer
+The sorted QR engine puts the active layer columns of H in the V-BLAST order
+of zero-forcing successive cancellation, computed from the minors of the Gram
+matrix, so the layer with the largest post-cancellation norm is detected at
+the root, and decomposes the permuted matrix. The QR engine chapter gives the
+integer rule (section Detection order). Inactive layer
 columns (layers below 4) are forced to zero, excluded from the ordering and
 placed after the active ones, so their real levels are idle.
 

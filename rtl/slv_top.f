@@ -28,6 +28,7 @@ lane/slv_lane.v
 lane/slv_lane_quality.v
 lane/slv_ped_sort.v
 lane/slv_qr.v
+lane/slv_qr_order.v
 lane/slv_qr_sort.v
 lane/slv_soft.v
 lane/slv_soft_gain.v

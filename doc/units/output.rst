@@ -90,8 +90,8 @@ is ``A = start + SLV_LANE_LLR_LAT + 30``. ``B`` is the tile's beat count.
 
 The tile latency ``SLV_TILE_LAT`` of ``rtl/include/slv_latency.vh`` is the sum
 of ``SLV_LANE_IN_LAT``, ``SLV_LANE_LLR_LAT``, 30 and ``SLV_OUT_LAT``. With the
-lane figures in the include files when the unit test last ran
-(``SLV_LANE_LLR_LAT`` = 153) it is 192 cycles.
+lane figures in the include files (``SLV_LANE_LLR_LAT`` = 158) it is 197
+cycles.
 
 FIFO and side queue
 -------------------

@@ -24,8 +24,11 @@ Structure
      - level and phase counters, rotation schedule, 4 x 8 complex working
        state, 32 pair rotators, output rounding, saturation and output registers
    * - ``slv_qr_sort``
-     - input registers, element powers, column norms, ranking, permutation,
-       scaling of y by the modulation constant
+     - input registers, scaling of y by the modulation constant, permutation
+       of the channel columns and zeroing of inactive ones
+   * - ``slv_qr_order``
+     - Gram matrix, block shift, 2x2 and 3x3 minors, their comparisons and
+       the detection order, in seven register stages
    * - ``slv_cordic_pair``
      - one pair rotator: quadrant pre-rotation, two micro-rotations, correction
        micro-rotation and gain compensation
@@ -304,23 +307,80 @@ Schedule and latency
    * - 0
      - inputs registered
    * - 1
-     - element powers, y times c
+     - products of H for the Gram matrix, y times c
    * - 2
-     - column norms
+     - Gram sums d and g, diagonals of inactive layers cleared
    * - 3
-     - ranking, permutation and zeroing of inactive columns, working state loaded
-   * - 4 to 43
+     - block shift, D, A and B
+   * - 4
+     - D_l D_m and P, pair comparisons
+   * - 5
+     - 2x2 minors narrowed, products g_ij g_jk narrowed, comparisons within
+       each triple
+   * - 6
+     - 3x3 products
+   * - 7
+     - comparisons of the 3x3 minors, order for each possible root
+   * - 8
+     - root selection, permutation and zeroing of inactive columns, working
+       state loaded
+   * - 9 to 48
      - levels 0 to 7
-   * - 44
+   * - 49
      - ``qr_out_valid``, R, z and permutation on the outputs
 
-``SLV_QR_LAT`` is 44: 4 cycles for the norms, ordering and permutation and 40
+``SLV_QR_LAT`` is 49: 9 cycles for the detection order and permutation and 40
 for the decomposition. The front stages are pipelined and the rotation
 array is busy for exactly 40 cycles, so a tile that starts 40 cycles after the
 previous one loads its state on the edge at which the previous tile's results
 enter the output registers. A start less than 40 cycles after the previous one
 is a protocol error. The later tile is then processed and the earlier one is
 dropped without ``qr_out_valid``.
+
+H, the layer count and the scaled y are not carried along the order pipeline.
+They stay in the input and scaling registers, which change only at the next
+start, and are read again in cycle 8. A start that breaks the spacing reloads
+the working state in its own cycle 8, so the earlier tile, which may have
+loaded mixed data, is dropped as described above.
+
+Order pipeline
+--------------
+
+``slv_qr_order`` computes every minor that any layer count can need and every
+comparison between them in parallel, so the last cycle only selects. A
+candidate pair is decided by one comparison bit, strict in favour of the lower
+layer, which gives the tie rule of the specification directly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Position
+     - Comparisons
+     - Cycle
+   * - root (four layers)
+     - 6, each the sign of C of one triple minus C of another, formed as one
+       sum of the ten products in 39 bits
+     - 7
+   * - next (three layers left)
+     - 3 per triple, each the sign of M_jk - M_ik formed from D_l D_m and P
+       in 36 bits
+     - 5
+   * - next (two layers left)
+     - 1 per pair, D_m < D_l
+     - 4
+
+In cycle 7 the triple and pair bits give, for each of the four possible roots,
+the complete order of the three layers left, and for fewer than four layers
+the order of the active layers with inactive layers in place. In cycle 8 the
+six root bits select one of the four, or the partial order is taken. The
+3x3 minors are never formed as values. Only the diagonals of inactive layers
+are cleared, which is all the block shift sees, because a cross term with an
+inactive layer reaches no comparison that is used.
+
+The widths follow from the legal code range and keep every step exact: d 34
+bits, g 35, D 16, A and B 17, P 34, M 35, Mn and the narrowed triple products
+19, Pn 18, and the products of step 4 at most 36 bits. The interval bound of
+C is 37 bits, so the difference of two minors fits the 39-bit sum.
 
 Zero and repeated columns need no special case. A zero leader gives the
 directions of a zero sign (all positive), which rotates the other pairs by a
@@ -463,18 +523,23 @@ state, and the bound checker ``rtl/checkers/slv_qr_chk.sv`` is live.
    * - ``random_tiles``
      - 64 tiles (4 per layer count and modulation, seed 4101) back to back
        every 40 cycles. R, z and permutation equal the model bit for bit, the
-       latency is 44 in every tile, outputs hold between results. The
-       permutation equals a float stable sort of the column norms. R is upper
+       latency is 49 in every tile, outputs hold between results. The
+       permutation equals the float V-BLAST order wherever the two best
+       candidates of every decision differ by at least 1% of their
+       post-cancellation power, which must hold for at least 80% of the
+       tiles. R is upper
        triangular with a nonnegative diagonal, zero outside the active
        layers, and within 0.08 of the largest column norm plus 2 LSB of
        numpy.linalg.qr (signs made positive), with a mean relative error
        below 0.012. The norm of each z is within 1% plus 4 LSB of c times the norm of y.
    * - ``directed_tiles``
-     - zero column, three equal columns, decreasing column norms for 1 to 4
-       layers (fully reversed order at 4), equal norms (rotated copies of one
-       column), zero channel, zero channel with 3 layers, all codes at
-       -32768, random full-scale codes (z saturates). Bit-exact against the
-       model and permutation against the stable sort.
+     - zero column, three equal columns, orthogonal columns of decreasing
+       norm for 1 to 4 layers (active layers fully reversed), orthogonal
+       columns of equal norm (identity order), zero channel, zero channel with
+       3 layers, all codes at -32768, random full-scale codes (z saturates),
+       rotated copies of one column. Bit-exact against the model, and the
+       permutation equals the float V-BLAST order where that order is
+       separated as above.
    * - ``spacing_and_hold``
      - 12 tiles at spacings of 40 to 69 cycles with random layers and
        modulation, bit-exact, with random data on the inputs between starts
@@ -498,6 +563,9 @@ state, and the bound checker ``rtl/checkers/slv_qr_chk.sv`` is live.
      - at ``qr_out_valid``, diagonal of R nonnegative, entries below it zero
    * - ``a_perm_complete``
      - every original layer appears once in ``qr_out_perm``
+   * - ``a_perm_inactive``
+     - at ``qr_out_valid``, every position at or above the tile's
+       ``qr_in_layers`` holds its own layer
    * - ``a_hold``, ``a_known``
      - outputs change only with ``qr_out_valid`` and are never unknown
 
@@ -511,20 +579,24 @@ Results
      - Value
      - Measured by
    * - Latency
-     - 44 cycles for every tile
-     - unit test, all four tests
+     - 49 cycles for every tile
+     - unit test, all five tests
    * - Throughput
      - one tile every 40 cycles
      - ``random_tiles``
    * - Slow corner, balanced build
-     - 2.713 ns met, 54 ps to spare, 142,205 cells (6,745 registers),
-       14,881 um²
+     - 2.713 ns met, 4 ps to spare on a rotation path, 216,579 cells (9,183
+       registers), 24,406 um²
      - synthesis of ``slv_qr`` alone with ``syn/constraints.sdc`` and the
        slow-corner RVT libraries of the synthesis make include, layout
        estimated
+   * - Order pipeline, balanced build
+     - 88,217 cells (4,854 registers), 11,504 um², 21 ps to spare between
+       its own registers (products g_ij g_jk)
+     - the same synthesis of ``slv_qr_order`` alone
    * - Slow corner, speed build
-     - shortest period 1.82 ns, set by the column norm adder
-     - the same synthesis with the speed goal
+     - shortest period 1.96 ns, set by the comparisons within a triple
+     - the same synthesis of ``slv_qr`` with the speed goal
 
 Place and route, the fast corner and equivalence checking were not run on
 this unit.
@@ -538,8 +610,11 @@ Known limitations
 - The multi-dimensional Householder CORDIC of the reference is replaced by
   2-D Givens pairs on disjoint rows. The schedule uses all 40 cycles, so no
   cycle is left for a further pipeline register inside the unit.
-- The design is large (about 142,000 cells per lane at the balanced goal),
-  mostly the 32 pair rotators, each of which computes both outcomes of the
-  second direction.
+- The design is large (about 217,000 cells per lane at the balanced goal).
+  The 32 pair rotators, each of which computes both outcomes of the second
+  direction, take most of it, and the order pipeline about 88,000 cells,
+  mostly the 128 multipliers of the Gram products in cycle 1. The pipeline
+  accepts a tile every cycle although tiles come every 40, but sharing the
+  multipliers over cycles would lengthen the latency.
 
 .. include:: qr_order_study.rst

@@ -6,6 +6,7 @@ module slv_qr_chk (
     clk,
     rst_n,
     qr_in_valid,
+    qr_in_layers,
     qr_out_valid,
     qr_out_r,
     qr_out_z,
@@ -18,6 +19,7 @@ module slv_qr_chk (
   input wire clk;
   input wire rst_n;
   input wire qr_in_valid;
+  input wire [SLV_LAYERS_W-1:0] qr_in_layers;
   input wire qr_out_valid;
   input wire [SLV_R_FLAT_W-1:0] qr_out_r;
   input wire [SLV_Z_TILE_W-1:0] qr_out_z;
@@ -36,7 +38,10 @@ module slv_qr_chk (
   wire [SLV_REAL_LEVELS-1:0] chk_diag_negative;
   wire [SLV_REAL_LEVELS*SLV_REAL_LEVELS-1:0] chk_lower_nonzero;
   wire [SLV_NUM_LAYER-1:0] chk_layer_seen;
+  wire [SLV_NUM_LAYER-1:0] chk_inactive_moved;
   reg [SLV_QR_LAT-1:0] chk_in_history;
+  reg [SLV_LAYERS_W-1:0] chk_layers_history[0:SLV_QR_LAT-1];
+  integer stage;
 
   genvar row;
   genvar col;
@@ -64,10 +69,24 @@ module slv_qr_chk (
     end
   endgenerate
 
-  // a shift register instead of a deep $past
+  // inactive layers keep their own position
+  generate
+    for (col = 0; col < SLV_NUM_LAYER; col = col + 1) begin : g_inactive
+      assign chk_inactive_moved[col] = (col >= chk_layers_history[SLV_QR_LAT-1]) && (qr_out_perm[col*2+:2] != col);
+    end
+  endgenerate
+
+  // shift registers instead of a deep $past
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) chk_in_history <= {SLV_QR_LAT{1'b0}};
     else chk_in_history <= {chk_in_history[SLV_QR_LAT-2:0], qr_in_valid};
+  end
+
+  always @(posedge clk) begin
+    chk_layers_history[0] <= qr_in_layers;
+    for (stage = 1; stage < SLV_QR_LAT; stage = stage + 1) begin
+      chk_layers_history[stage] <= chk_layers_history[stage-1];
+    end
   end
 
   // tile spacing and fixed latency
@@ -92,6 +111,9 @@ module slv_qr_chk (
   a_perm_complete :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) qr_out_valid |-> &chk_layer_seen);
 
+  a_perm_inactive :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) qr_out_valid |-> chk_inactive_moved == 0);
+
   a_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) !qr_out_valid |-> $stable(
       qr_out_r
@@ -112,6 +134,7 @@ bind slv_qr slv_qr_chk u_qr_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .qr_in_valid (qr_in_valid),
+    .qr_in_layers(qr_in_layers),
     .qr_out_valid(qr_out_valid),
     .qr_out_r    (qr_out_r),
     .qr_out_z    (qr_out_z),

@@ -123,7 +123,7 @@ module slv_qr (
       .sort_in_y     (qr_in_y),
       .sort_in_layers(qr_in_layers),
       .sort_in_mod   (qr_in_mod),
-      .sort_valid_s2 (qr_load),
+      .sort_valid_s7 (qr_load),
       .sort_re       (qr_load_re),
       .sort_im       (qr_load_im),
       .sort_perm     (qr_load_perm)
