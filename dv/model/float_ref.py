@@ -378,6 +378,31 @@ def minor_order(gram, rule):
     return order
 
 
+def nulling_order(h, layers=4):
+    """V-BLAST order of one channel (rx, 4) by nulling vectors, position 0 first, inactive layers in place.
+
+    The layer detected next is the one with the shortest row of the pseudo-inverse
+    of the undetected columns. Also returns the smallest relative gap between the
+    best and the second-best post-nulling power over all decisions (0 when the
+    undetected columns are linearly dependent, as with a zero or repeated column).
+    """
+    h = np.asarray(h, dtype=np.complex128)
+    remaining = list(range(layers))
+    detected = []
+    gap = np.inf
+    while len(remaining) > 1:
+        rows = np.linalg.pinv(h[:, remaining])
+        length = (np.abs(rows) ** 2).sum(axis=1)
+        ranked = np.argsort(length, kind="stable")
+        if np.linalg.matrix_rank(h[:, remaining]) < len(remaining):
+            gap = 0.0
+        else:
+            gap = min(gap, 1.0 - length[ranked[0]] / length[ranked[1]])
+        detected.append(remaining.pop(int(ranked[0])))
+    detected += remaining
+    return detected[::-1] + list(range(layers, h.shape[1])), gap
+
+
 def ordered_qr(h, layer_order):
     """QR of the real channel with the layers in the given order (n, layers), as sorted_qr."""
     count, rows, cols = h.shape

@@ -1,13 +1,13 @@
 """Detection order study: floating-point BER ratio of the lane's search under other orders.
 
-Run as `python3 dv/model/ordering_study.py` (about 6.5 minutes of CPU time on two cores) or with
+Run as `python3 dv/model/ordering_study.py` (about 8 minutes of wall time with two threads) or with
 --quick for the acceptance-size sample only. It regenerates the vectors of
 dv/tests/top/test_accept_soft.py (same generator, seeds and SNRs), and a sample
 ten times larger from other seeds, and counts raw bit errors from the hard
 decision of each option's candidate list (the LLR signs) against the
 acceptance test's references: exhaustive max-log ML for 16-QAM and the
 floating-point K-best at K=64 with the static norm order for 64- and 256-QAM.
-It prints RST tables for doc/units/qr.rst.
+It prints RST tables for the detection order study of the QR engine chapter.
 """
 
 import argparse
@@ -23,6 +23,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 import numpy as np  # noqa: E402
 
 from model import float_ref as ref  # noqa: E402
+from model import qr_model  # noqa: E402
 from model import spec_constants as spec  # noqa: E402
 
 # the seeds of test_accept_soft.py
@@ -237,6 +238,7 @@ def orders(h, nvar):
         "sqrd_min": ref.minor_order(gram, "sqrd_min"),
         "sqrd_max": ref.minor_order(gram, "sqrd_max"),
         "blast": ref.minor_order(gram, "blast"),
+        "blast_integer": qr_model.detection_order(np.rint(h * (1 << qr_model.SAMPLE_FRAC)), 4)[1],
         "mmse_sqrd": ref.minor_order(gram_mmse, "sqrd_min"),
         "mmse_blast": ref.minor_order(gram_mmse, "blast"),
         "diag2": diag_order(h, 0),
@@ -245,10 +247,11 @@ def orders(h, nvar):
 
 # option key, label, how it is run
 OPTIONS = (
-    ("a", "a) static norm order, strongest layer at the root (present)"),
+    ("a", "a) static norm order, strongest layer at the root (the former order)"),
     ("b1", "b1) SQRD, smallest remaining norm first (strongest at the root)"),
     ("b2", "b2) SQRD, largest remaining norm first (weakest at the root)"),
     ("c1", "c1) V-BLAST (optimal ZF-SIC) order from the Gram minors"),
+    ("c1q", "c1q) c1 as the QR engine computes it, integer minors of the channel codes (built)"),
     ("c2", "c2) MMSE-SQRD order (Gram + nvar I), plain QR"),
     ("c3", "c3) MMSE V-BLAST order (Gram + nvar I), plain QR"),
     ("c4", "c4) static QR re-sorted by its R diagonal (second pass)"),
@@ -275,6 +278,8 @@ def run_option(key, h, y, mod, nvar, order_set):
         return search(h, y, mod, order_set["sqrd_max"])
     if key == "c1":
         return search(h, y, mod, order_set["blast"])
+    if key == "c1q":
+        return search(h, y, mod, order_set["blast_integer"])
     if key == "c2":
         return search(h, y, mod, order_set["mmse_sqrd"])
     if key == "c3":
@@ -358,11 +363,29 @@ def rst_table(rows, keys, title):
     return "\n".join(lines)
 
 
+def rst_compact_table(rows, keys, title):
+    """One RST list-table: per option the worst ratio over all SNRs and the ratio at the highest SNR of each
+    modulation, with the reference's errors at those SNRs in the first row."""
+    top = [max((r for r in rows if r[0] == mod), key=lambda r: r[1]) for mod in (1, 2, 3)]
+    lines = [f".. list-table:: {title}", "   :header-rows: 1", ""]
+    header = ["Option", "Worst ratio"] + [f"{MOD_LABEL[mod]}, {snr} dB" for mod, snr, _, _, _ in top]
+    body = [["reference errors", ""] + [str(r) for _, _, _, r, _ in top]]
+    for key in keys:
+        worst = max(e[key] / max(r, 1) for _, _, _, r, e in rows)
+        body.append([key, f"{worst:.2f}"] + [f"{e[key] / max(r, 1):.2f}" for _, _, _, r, e in top])
+    for cells in [header] + body:
+        lines.append(f"   * - {cells[0]}")
+        lines.extend(f"     - {cell}".rstrip() for cell in cells[1:])
+    return "\n".join(lines)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--quick", action="store_true", help="acceptance-size sample only")
     parser.add_argument("--options", default=",".join(k for k, _ in OPTIONS),
                         help="comma-separated option keys (default all)")
+    parser.add_argument("--compact", action="store_true",
+                        help="print the worst ratio and the ratios at the highest SNRs only")
     args = parser.parse_args()
     keys = [k for k in args.options.split(",") if k]
     print("Options:")
@@ -377,7 +400,8 @@ def main():
     for title, seeds, slots in samples:
         rows = study(seeds, slots, keys)
         print()
-        print(rst_table(rows, keys, title[0].upper() + title[1:]))
+        table = rst_compact_table if args.compact else rst_table
+        print(table(rows, keys, title[0].upper() + title[1:]))
         print()
     print(f"# {time.time() - start:.0f} s")
 

@@ -86,21 +86,121 @@ def round_shift(values, shift):
     return (values + (1 << (shift - 1))) >> shift
 
 
-def sort_columns(norm, layers):
-    """Sorted position of each layer column and the permutation (both (n, 4)).
+ORDER_W = 16
+ORDER_NARROW = 16
+PAIRS = tuple((l, m) for l in range(NUM_LAYER) for m in range(l + 1, NUM_LAYER))
+TRIPLES = tuple((i, j, k) for i in range(NUM_LAYER) for j in range(i + 1, NUM_LAYER)
+                for k in range(j + 1, NUM_LAYER))
 
-    Active layers (index below `layers`) are ordered by increasing norm, ties
-    by lower index. Inactive layers keep their own index.
+
+def _check_unsigned(values, width, where):
+    if values.size and (values.max() >= (1 << width) or values.min() < 0):
+        raise OverflowError(f"{where} leaves the {width}-bit unsigned range")
+
+
+def _bit_length(values):
+    """Bit length of nonnegative int64 values."""
+    length = np.zeros(values.shape, dtype=np.int64)
+    for bit in range(63):
+        length = np.where(values >> bit != 0, bit + 1, length)
+    return length
+
+
+def gram_minors(h_re, h_im, active):
+    """Integer Gram minors of the detection order, one column of `minor` per layer set.
+
+    h_re, h_im: (n, 4, 4) codes, H[r][l]. active: (n, 4) bool.
+    Returns minor (n, 16): entry `mask` holds D for one layer, M for two and
+    C for three layers of the set bits of `mask` (others 0), and the block
+    shift s (n,).
     """
-    count = norm.shape[0]
+    keep = active[:, None, :]
+    h_re = np.where(keep, h_re, 0)
+    h_im = np.where(keep, h_im, 0)
+    count = h_re.shape[0]
+
+    # diagonal and cross terms
+    d = (h_re * h_re + h_im * h_im).sum(axis=1)
+    _check_unsigned(d, 34, "diagonal term")
+    g_re = np.einsum("nrl,nrm->nlm", h_re, h_re) + np.einsum("nrl,nrm->nlm", h_im, h_im)
+    g_im = np.einsum("nrl,nrm->nlm", h_re, h_im) - np.einsum("nrl,nrm->nlm", h_im, h_re)
+
+    # block shift
+    shift = _bit_length(np.bitwise_or.reduce(d, axis=1)) - ORDER_W
+    up = np.maximum(-shift, 0)
+    down = np.maximum(shift, 0)
+    big_d = (d << up[:, None]) >> down[:, None]
+    big_a = (g_re << up[:, None, None]) >> down[:, None, None]
+    big_b = (g_im << up[:, None, None]) >> down[:, None, None]
+    _check_unsigned(big_d, ORDER_W, "scaled diagonal")
+    for l, m in PAIRS:
+        _check_range(big_a[:, l, m], ORDER_W + 1, "scaled cross term")
+        _check_range(big_b[:, l, m], ORDER_W + 1, "scaled cross term")
+
+    # 2x2 minors
+    minor = np.zeros((count, 1 << NUM_LAYER), dtype=np.int64)
+    power = np.zeros((count, NUM_LAYER, NUM_LAYER), dtype=np.int64)
+    for l in range(NUM_LAYER):
+        minor[:, 1 << l] = big_d[:, l]
+    for l, m in PAIRS:
+        power[:, l, m] = big_a[:, l, m] ** 2 + big_b[:, l, m] ** 2
+        minor[:, (1 << l) | (1 << m)] = big_d[:, l] * big_d[:, m] - power[:, l, m]
+        _check_range(minor[:, (1 << l) | (1 << m)], 35, "2x2 minor")
+
+    # 3x3 minors from narrowed terms
+    for i, j, k in TRIPLES:
+        narrow_m = minor[:, (1 << j) | (1 << k)] >> ORDER_NARROW
+        narrow_ik = power[:, i, k] >> ORDER_NARROW
+        narrow_ij = power[:, i, j] >> ORDER_NARROW
+        t_re = (big_a[:, i, j] * big_a[:, j, k] - big_b[:, i, j] * big_b[:, j, k]) >> ORDER_NARROW
+        t_im = (big_a[:, i, j] * big_b[:, j, k] + big_b[:, i, j] * big_a[:, j, k]) >> ORDER_NARROW
+        minor[:, (1 << i) | (1 << j) | (1 << k)] = (
+            big_d[:, i] * narrow_m - big_d[:, j] * narrow_ik - big_d[:, k] * narrow_ij
+            + 2 * (t_re * big_a[:, i, k] + t_im * big_b[:, i, k]))
+        _check_range(minor[:, (1 << i) | (1 << j) | (1 << k)], 37, "3x3 minor")
+    return minor, shift
+
+
+def detection_order(h, layers):
+    """V-BLAST detection order from the integer Gram minors.
+
+    h: (n, 4, 4) complex codes (or a tuple of in-phase and quadrature arrays).
+    Returns rank (sorted position of each layer), perm (layer at each sorted
+    position) and active, all (n, 4). Inactive layers keep their own index.
+    """
+    h_re, h_im = _split(h)
+    if h_re.ndim == 2:
+        h_re, h_im = h_re[None], h_im[None]
+    count = h_re.shape[0]
     index = np.arange(NUM_LAYER)
-    active = index[None, :] < np.asarray(layers).reshape(-1, 1)
-    a = norm[:, :, None]
-    b = norm[:, None, :]
-    # before[l, m]: layer m goes ahead of layer l
-    before = (b < a) | ((b == a) & (index[None, None, :] < index[None, :, None]))
-    before &= active[:, None, :]
-    rank = np.where(active, before.sum(axis=2), index[None, :])
+    layers = np.broadcast_to(np.asarray(layers, dtype=np.int64), (count,))
+    active = index[None, :] < layers[:, None]
+    minor, _ = gram_minors(h_re, h_im, active)
+    rows = np.arange(count)
+
+    # root first, equal minors to the higher index
+    rank = np.broadcast_to(index, (count, NUM_LAYER)).copy()
+    remaining = (active * (1 << index)).sum(axis=1)
+    size = active.sum(axis=1)
+    for _ in range(NUM_LAYER - 1):
+        picking = size >= 2
+        best_layer = np.full(count, -1, dtype=np.int64)
+        best_minor = np.zeros(count, dtype=np.int64)
+        for l in range(NUM_LAYER):
+            member = (remaining >> l) & 1 == 1
+            value = minor[rows, remaining & ~(1 << l)]
+            better = member & ((best_layer < 0) | (value <= best_minor))
+            best_layer = np.where(better, l, best_layer)
+            best_minor = np.where(better, value, best_minor)
+        chosen = picking & (best_layer >= 0)
+        rank[rows[chosen], best_layer[chosen]] = size[chosen] - 1
+        remaining = np.where(chosen, remaining & ~(1 << np.maximum(best_layer, 0)), remaining)
+        size = np.where(chosen, size - 1, size)
+    # the last active layer goes to position 0
+    last = size == 1
+    last_layer = _bit_length(remaining) - 1
+    rank[rows[last], last_layer[last]] = 0
+
     perm = np.zeros((count, NUM_LAYER), dtype=np.int64)
     np.put_along_axis(perm, rank, np.broadcast_to(index, (count, NUM_LAYER)).copy(), axis=1)
     return rank, perm, active
@@ -182,9 +282,8 @@ def qr_batch(h, y, layers, mod, iterations=ITERATIONS, correction=True, work_fra
     work_w = WORK_W + work_frac - WORK_FRAC
     gain_inv = gain_inverse_code(iterations, correction)
 
-    # column norms and ordering
-    norm = (h_re * h_re + h_im * h_im).sum(axis=1)
-    _, perm, active = sort_columns(norm, layers)
+    # detection order
+    _, perm, active = detection_order((h_re, h_im), layers)
     keep = np.take_along_axis(active, perm, axis=1)[:, None, :]
     state_re = np.zeros((count, NUM_ANT, NUM_LAYER + NUM_VEC), dtype=np.int64)
     state_im = np.zeros_like(state_re)

@@ -504,9 +504,24 @@ NORMALIZATION = (2, 10, 42, 170)
 
 
 def float_order(h, layers):
-    """Active layers by increasing column norm of the channel codes, ties to the lower index."""
-    norms = (np.abs(np.asarray(h)[:, :layers]) ** 2).sum(axis=0)
-    return sorted(range(layers), key=lambda layer: (norms[layer], layer))
+    """V-BLAST order of the active layers from the Gram determinants of the channel codes, position 0 first.
+
+    From the root down, the next position takes the layer whose removal leaves
+    the smallest determinant, ties to the higher index.
+    """
+    h = np.asarray(h, dtype=complex)[:, :layers]
+    gram = h.conj().T @ h
+
+    def minor(subset):
+        return np.linalg.det(gram[np.ix_(subset, subset)]).real if subset else 1.0
+
+    remaining = list(range(layers))
+    order = []
+    while remaining:
+        keys = [minor([other for other in remaining if other != layer]) for layer in remaining]
+        pick = max(index for index, key in enumerate(keys) if key == min(keys))
+        order.append(remaining.pop(pick))
+    return order[::-1]
 
 
 def float_qr(h, layers):

@@ -8,6 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge
 
 from common import slv_runner
+from model import float_ref
 from model import qr_model
 
 SEED_QR_SIM = 4100
@@ -34,14 +35,12 @@ R_TOL_REL = 0.08
 R_TOL_LSB = 2
 R_MEAN_TOL = 0.012
 Z_NORM_TOL = 0.01
+# the order is compared with the float V-BLAST order where the best two candidates of every
+# decision differ by at least this fraction of their post-cancellation power
+ORDER_SEPARATION = 0.01
 
 RTL = slv_runner.RTL
-SOURCES = [
-    RTL / "lane" / "slv_cordic_dir.v",
-    RTL / "lane" / "slv_cordic_pair.v",
-    RTL / "lane" / "slv_qr_sort.v",
-    RTL / "lane" / "slv_qr.v",
-]
+SOURCES = [path for path in slv_runner.read_filelist("slv_top.f") if path.parent.name == "lane"]
 CHECKERS = [RTL / "checkers" / "slv_qr_chk.sv"]
 
 
@@ -51,11 +50,11 @@ def pam_points(mod):
 
 
 def random_tile(rng, layers, mod, column_gain=None):
-    """H as CN(0,1), or with unit columns times column_gain, and four vectors
+    """H as CN(0,1), or with orthonormal columns times column_gain, and four vectors
     y = H a / c + n, all as 16-bit codes."""
     h = (rng.standard_normal((4, 4)) + 1j * rng.standard_normal((4, 4))) / np.sqrt(2)
     if column_gain is not None:
-        h = h / np.linalg.norm(h, axis=0) * np.asarray(column_gain)[None, :]
+        h = np.linalg.qr(h)[0] * np.asarray(column_gain)[None, :]
     points = pam_points(mod)
     a = rng.choice(points, (4, 4)) + 1j * rng.choice(points, (4, 4))
     a[:, layers:] = 0
@@ -65,11 +64,10 @@ def random_tile(rng, layers, mod, column_gain=None):
     return np.rint(h * 128), np.rint(y * 128)
 
 
-def expected_perm(h, layers):
-    """Weakest active layer first (stable for ties), inactive layers after in order."""
-    norm = (h.real ** 2 + h.imag ** 2).sum(axis=0)
-    active = [int(p) for p in np.argsort(norm[:layers], kind="stable")]
-    return active + list(range(layers, 4))
+def float_perm(h, layers):
+    """Float V-BLAST order, or None where two candidates of a decision are too close to call."""
+    order, gap = float_ref.nulling_order(h, min(layers, 4))
+    return order if gap >= ORDER_SEPARATION else None
 
 
 def real_channel(h, perm, layers):
@@ -161,11 +159,15 @@ def check_against_model(starts, events, tiles):
 def check_against_float(events, tiles):
     """R against numpy.linalg.qr up to sign, triangular shape and |z| against c|y|."""
     relative = []
+    compared = 0
     for (_, (r_bus, z_bus, perm_bus)), (h, y, layers, mod) in zip(events, tiles):
         r = qr_model.unpack_r(r_bus)
         z = qr_model.unpack_z(z_bus)
         perm = qr_model.unpack_perm(perm_bus)
-        assert perm == expected_perm(h, layers)
+        expected = float_perm(h, layers)
+        if expected is not None:
+            compared += 1
+            assert perm == expected, f"perm {perm}, float V-BLAST {expected}"
         assert np.all(np.tril(r, -1) == 0)
         assert np.all(np.diag(r) >= 0)
         active = 2 * layers
@@ -182,6 +184,7 @@ def check_against_float(events, tiles):
         z_norm = np.linalg.norm(z / 128, axis=1)
         assert np.all(np.abs(z_norm - y_norm) <= Z_NORM_TOL * y_norm + 4 / 128), f"|z| {z_norm} vs c|y| {y_norm}"
     assert np.mean(relative) <= R_MEAN_TOL, f"mean relative R error {np.mean(relative):.4f}"
+    return compared
 
 
 @cocotb.test()
@@ -196,12 +199,13 @@ async def random_tiles(dut):
             tiles.append((h, y, layers, mod))
     starts, events = await run_tiles(dut, tiles, [LANE_PERIOD] * len(tiles), rng)
     check_against_model(starts, events, tiles)
-    check_against_float(events, tiles)
+    compared = check_against_float(events, tiles)
+    assert compared >= 0.8 * len(tiles), f"order compared with float on {compared} of {len(tiles)} tiles"
 
 
 @cocotb.test()
 async def directed_tiles(dut):
-    """Zero, repeated, reversed and equal-norm columns, full-scale codes."""
+    """Zero, repeated, reversed and equal-norm columns, full-scale codes, a circulant channel."""
     rng = np.random.default_rng(SEED_QR_DIRECTED)
     await start(dut)
     tiles = []
@@ -220,10 +224,8 @@ async def directed_tiles(dut):
         tiles.append((h, y, layers, 0))
 
     h, y = random_tile(rng, 4, 3)
-    base = h[:, 0]
-    for layer in range(4):
-        h[:, layer] = np.roll(base, layer)
-    tiles.append((h, y, 4, 3))
+    hadamard = np.array([[1, 1, 1, 1], [1, -1, 1, -1], [1, 1, -1, -1], [1, -1, -1, 1]])
+    tiles.append((hadamard * (70 - 30j), y, 4, 3))
 
     tiles.append((np.zeros((4, 4)), np.zeros((4, 4)), 4, 2))
     tiles.append((np.zeros((4, 4)), random_tile(rng, 4, 2)[1], 3, 2))
@@ -233,15 +235,22 @@ async def directed_tiles(dut):
     corner = rng.choice([-32768, 32767], (4, 4)) + 1j * rng.choice([-32768, 32767], (4, 4))
     tiles.append((corner, corner[::-1], 4, 3))
 
+    h, y = random_tile(rng, 4, 3)
+    for layer in range(4):
+        h[:, layer] = np.roll(h[:, 0], layer)
+    tiles.append((h, y, 4, 3))
+
     starts, events = await run_tiles(dut, tiles, [LANE_PERIOD] * len(tiles), rng)
     check_against_model(starts, events, tiles)
 
     perms = [qr_model.unpack_perm(bus) for _, (_, _, bus) in events]
     for perm, (h, _, layers, _) in zip(perms, tiles):
-        assert perm == expected_perm(h, layers)
-    assert perms[0][0] == 1, "zero column must be the weakest"
-    assert perms[5] == [3, 2, 1, 0], "decreasing norms reverse the order"
-    assert perms[6] == [0, 1, 2, 3], "equal norms keep index order"
+        expected = float_perm(h, layers)
+        assert expected is None or perm == expected, f"perm {perm}, float V-BLAST {expected}"
+    assert perms[0][0] == 1, "a zero column is detected last"
+    assert [perms[index] for index in range(2, 6)] == [[0, 1, 2, 3], [1, 0, 2, 3], [2, 1, 0, 3], [3, 2, 1, 0]], \
+        "orthogonal columns of decreasing norm reverse the active layers"
+    assert perms[6] == [0, 1, 2, 3], "orthogonal columns of equal norm keep index order"
     for _, (r_bus, _, _) in events:
         r = qr_model.unpack_r(r_bus)
         assert np.all(np.tril(r, -1) == 0) and np.all(np.diag(r) >= 0)
