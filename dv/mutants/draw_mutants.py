@@ -3,6 +3,8 @@
 Lines are drawn with shuf from the units named on the command line, half from
 control logic and half from the datapath, and each line gets the first fault of
 the operator list that applies to it. Rows already in the table are kept.
+With --line-pattern, only lines whose text matches it are drawn, so a later draw
+can add rows for one function that is spread over several units.
 """
 
 import argparse
@@ -103,7 +105,9 @@ def main():
                         help="unit=test_node=file[,file...] (files relative to rtl/)")
     parser.add_argument("--per-unit", type=int, default=3)
     parser.add_argument("--seed-name", default="mutant_draw")
+    parser.add_argument("--line-pattern", help="regular expression that a drawn line must match")
     args = parser.parse_args()
+    line_pattern = re.compile(args.line_pattern) if args.line_pattern else None
 
     table = Path(args.table)
     rows = []
@@ -118,6 +122,8 @@ def main():
         pool = {"control": [], "datapath": []}
         for name in files.split(","):
             for number, old, new, kind in candidate_lines(REPO / "rtl" / name):
+                if line_pattern and not line_pattern.search(old):
+                    continue
                 if (name, str(number)) not in taken:
                     pool[kind].append((name, number, old, new))
         # alternate the first kind by unit so the table is half control logic
