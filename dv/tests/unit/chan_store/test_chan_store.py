@@ -4,7 +4,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
 from chan_store_model import (LATE_LIMIT, NUM_TILE, SLOT_LSB, SLOT_W, SOP_LSB, ChanStoreModel, field, make_user,
@@ -18,12 +18,15 @@ SEED_CHAN_RETAG = 3303
 SEED_CHAN_RESET = 3304
 SEED_CHAN_PAST_END = 3305
 SEED_CHAN_COMMIT_MID = 3306
+SEED_CHAN_IDLE_PACKETS = 3307
+SEED_CHAN_IDLE_BUS_NOISE = 3308
 
 # nearest even period in picoseconds, the clock generator needs equal halves
 CLOCK_PS = 2714
 BYTES_PER_BEAT = 16
 READ_LATENCY = 2
 FIRST_SLOT = 40
+IDLE_SOP_PROB = 0.5
 
 
 class ChanBench:
@@ -44,7 +47,10 @@ class ChanBench:
         self.rst_n = 0
         self.port_en_cycle = 0
         self.in_packet = False
+        self.packet_beats = 0
         self.accept_cycles = []
+        self.accepted = []
+        self.idle_sop_mid_tile = 0
         self.log = []
         self.prev_lookup = None
         self.lookup_log = []
@@ -91,6 +97,7 @@ class ChanBench:
                 if not self.rst_n:
                     self.log.append(("reset",))
                     self.in_packet = False
+                    self.packet_beats = 0
 
             # slot controls
             commit = retag = 0
@@ -129,6 +136,9 @@ class ChanBench:
                 if int(dut.s_ch_tready.value):
                     if in_packet:
                         self.in_packet = not int(dut.s_ch_tlast.value)
+                        self.packet_beats = 0 if not self.in_packet else (
+                            1 if field(tuser, SOP_LSB, 1) else self.packet_beats + 1)
+                    self.accepted.append((int(dut.s_ch_tdata.value), tuser, int(dut.s_ch_tlast.value)))
                     self.accept_cycles.append(cycle)
                     self.log.append(("beat", int(dut.s_ch_tdata.value), int(dut.s_ch_tlast.value), tuser,
                                      self.wr_slot))
@@ -153,6 +163,28 @@ class ChanBench:
                 assert got == expected, f"cs_h of tile {tile} wrong at cycle {cycle}"
                 self.read_count += 1
 
+    async def idle_noise(self, seed):
+        """Random TDATA, TUSER and TLAST in every cycle with TVALID low."""
+        dut = self.dut
+        rng = random.Random(seed)
+        user_width = len(dut.s_ch_tuser)
+        data_width = len(dut.s_ch_tdata)
+        while True:
+            # the source changes TVALID only at the rising edge and drives every
+            # field with a beat, so noise from the falling edge never reaches a beat
+            await FallingEdge(dut.clk)
+            if str(dut.s_ch_tvalid.value) != "0":
+                continue
+            sop = rng.random() < IDLE_SOP_PROB
+            tuser = rng.getrandbits(user_width) & ~(1 << SOP_LSB) | (int(sop) << SOP_LSB)
+            dut.s_ch_tdata.value = rng.getrandbits(data_width)
+            dut.s_ch_tuser.value = tuser
+            dut.s_ch_tlast.value = rng.getrandbits(1)
+
+            # gap after row 0 or row 2 of a tile
+            if sop and self.in_packet and self.packet_beats % 2 == 1:
+                self.idle_sop_mid_tile += 1
+
     def run_model(self):
         for entry in self.log:
             if entry[0] == "beat":
@@ -175,6 +207,10 @@ class ChanBench:
         await self.source.send(frame)
         if not tlast:
             raise ValueError("frames always end with tlast")
+
+    @staticmethod
+    def beats_sent(beats):
+        return [(tdata, tuser, int(index == len(beats) - 1)) for index, (tdata, tuser) in enumerate(beats)]
 
     def packet(self, alloc, first_tile, tiles, nvar, slot):
         beats = []
@@ -225,8 +261,12 @@ class ChanBench:
 
 async def traffic(bench, packets, pause_prob=0.2):
     bench.source.set_pause_generator(iter(lambda: bench.rng.random() < pause_prob, None))
+    sent = []
     for alloc, first_tile, tiles, nvar, slot in packets:
-        await bench.send(bench.packet(alloc, first_tile, tiles, nvar, slot))
+        beats = bench.packet(alloc, first_tile, tiles, nvar, slot)
+        sent += bench.beats_sent(beats)
+        await bench.send(beats)
+    return sent
 
 
 @cocotb.test()
@@ -252,6 +292,32 @@ async def write_and_read(dut):
     assert bench.late_pulses == 2
     assert bench.late_records == bench.model.late_records == [(2, (slot - 1) % 256), (5, (slot - 100) % 256)]
     assert bench.read_count == valid
+
+
+@cocotb.test()
+async def idle_bus_values_ignored(dut):
+    """Random TDATA, TUSER and TLAST while TVALID is low, often with start of packet inside a tile, are ignored."""
+    bench = ChanBench(dut, SEED_CHAN_IDLE_PACKETS)
+    await bench.start()
+    cocotb.start_soon(bench.idle_noise(SEED_CHAN_IDLE_BUS_NOISE))
+    slot = bench.wr_slot
+    packets = [
+        (0, 0, 12, 0x0100, slot),
+        (1, 20, 9, 0x0000, slot),
+        (2, 60, 5, 0x2000, (slot - 1) % 256),
+        (3, 100, 16, 0x0ABC, slot),
+        (4, 300, 7, 0x7FFF, slot),
+    ]
+    sent = await traffic(bench, packets, pause_prob=0.5)
+    await bench.commit()
+    valid = await bench.check_active_bank()
+    assert bench.accepted == sent, "accepted beats differ from the beats sent"
+    assert bench.idle_sop_mid_tile >= 10, f"only {bench.idle_sop_mid_tile} idle start-of-packet values inside a tile"
+    assert valid == 12 + 9 + 16 + 7
+    assert bench.read_count == valid
+    assert bench.model.late_events == 1
+    assert bench.late_pulses == 1
+    assert bench.late_records == bench.model.late_records == [(2, (slot - 1) % 256)]
 
 
 @cocotb.test()
