@@ -8,11 +8,14 @@ module slv_cover_chk (
     s_apb_penable,
     s_apb_pwrite,
     s_apb_paddr,
+    s_apb_pwdata,
+    s_apb_pstrb,
     s_apb_pready,
     s_apb_pslverr,
     s_re_tvalid,
     s_re_tready,
     s_re_tuser,
+    s_re_tlast,
     s_ch_tvalid,
     m_llr_tvalid,
     m_llr_tready,
@@ -34,7 +37,28 @@ module slv_cover_chk (
     cs_pkt_q,
     dsp_beats,
     dsp_beat_ready,
-    dsp_side_ready
+    dsp_side_ready,
+    tm_act_slot,
+    tm_cycle,
+    tm_cycle_ts,
+    host_in_deadline,
+    ing_ev_late_input,
+    ing_ev_li_cause,
+    log_valid,
+    log_level,
+    log_kept,
+    log_lost,
+    log_popped,
+    lane_st_valid,
+    lane_st_rec,
+    acc_push,
+    acc_clear,
+    acc_clear_set,
+    pg_place,
+    host_st_ack,
+    st_waiting,
+    st_ev_publish,
+    st_ev_overrun
 );
 
   // the shared parameter files are larger than this checker needs
@@ -43,7 +67,12 @@ module slv_cover_chk (
   `include "slv_alloc.vh"
   `include "slv_tile_desc.vh"
   `include "slv_regs.vh"
+  `include "slv_events.vh"
+  `include "slv_stats.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  // records of one cycle, at most the seven kinds
+  localparam LOG_COUNT_W = 3;
 
   input wire clk;
   input wire rst_n;
@@ -52,11 +81,13 @@ module slv_cover_chk (
   input wire s_apb_penable;
   input wire s_apb_pwrite;
   input wire [SLV_APB_AW-1:0] s_apb_paddr;
+  input wire [SLV_APB_DW-1:0] s_apb_pwdata;
   input wire s_apb_pready;
   input wire s_apb_pslverr;
   input wire s_re_tvalid;
   input wire s_re_tready;
   input wire [SLV_SYM_W-1:0] s_re_tuser;
+  input wire s_re_tlast;
   input wire s_ch_tvalid;
   input wire m_llr_tvalid;
   input wire m_llr_tready;
@@ -79,10 +110,44 @@ module slv_cover_chk (
   input wire [SLV_BEATS_W-1:0] dsp_beats;
   input wire dsp_beat_ready;
   input wire dsp_side_ready;
+  // byte lane 1 and the slot parity are all that the covers need
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [SLV_APB_DW/8-1:0] s_apb_pstrb;
+  input wire [SLV_SLOT_W-1:0] tm_act_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [SLV_CYCLE_W-1:0] tm_cycle;
+  input wire [SLV_CYCLE_W-1:0] tm_cycle_ts;
+  input wire [SLV_IN_DEADLINE_W-1:0] host_in_deadline;
+  input wire ing_ev_late_input;
+  input wire ing_ev_li_cause;
+  input wire [SLV_LOG_NUM_KIND-1:0] log_valid;
+  input wire [SLV_ELS_LEVEL_W-1:0] log_level;
+  input wire [LOG_COUNT_W-1:0] log_kept;
+  input wire [LOG_COUNT_W-1:0] log_lost;
+  input wire log_popped;
+  input wire [SLV_NUM_LANE-1:0] lane_st_valid;
+  // only the descriptor fields of the records are looked at
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [SLV_NUM_LANE*SLV_ST_REC_W-1:0] lane_st_rec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [SLV_NUM_LANE-1:0] acc_push;
+  input wire acc_clear;
+  input wire acc_clear_set;
+  input wire pg_place;
+  input wire host_st_ack;
+  input wire st_waiting;
+  input wire st_ev_publish;
+  input wire st_ev_overrun;
 
   localparam [SLV_SYM_W-1:0] LAST_SYM = SLV_NUM_SYM - 1;
   localparam [SLV_TILE_VEC-1:0] VMASK_ODD = 4'b1010;
   localparam [SLV_BEATS_W-1:0] FULL_TILE_BEATS = 8;
+  localparam [SLV_ELS_LEVEL_W-1:0] LOG_FULL = SLV_LOG_DEPTH;
+  localparam [SLV_PERM_W-1:0] PERM_REVERSED = 8'b00_01_10_11;
+  localparam GAP_W = 4;
+  localparam [GAP_W-1:0] LANE_SPACING = SLV_ISSUE_SPACING;
+  localparam DRAIN_W = 9;
+  localparam [DRAIN_W-1:0] DRAIN_LAST = SLV_ST_DRAIN;
 
   wire chk_armed;
   wire chk_on;
@@ -163,6 +228,146 @@ module slv_cover_chk (
   end
 
   wire reset_edge = !rst_n && before_rst_n_q;
+
+  // deadlines, cycles from the condition of a late input to its pulse
+  wire [SLV_CYCLE_W-1:0] li_elapsed = tm_cycle - tm_cycle_ts - SLV_EV_LI_LAT;
+  wire [SLV_CYCLE_W-1:0] li_first_late = {{(SLV_CYCLE_W - SLV_IN_DEADLINE_W) {1'b0}}, host_in_deadline} + 1'b1;
+  wire re_last_handshake = s_re_tvalid && s_re_tready && s_re_tlast;
+
+  // event log access meeting an arrival or a loss
+  wire apb_done = s_apb_psel && s_apb_penable && s_apb_pready && !s_apb_pslverr;
+  wire lost_clear = apb_done && s_apb_pwrite && s_apb_paddr == SLV_REG_EVLOG_STATUS && s_apb_pstrb[1] &&
+      s_apb_pwdata[SLV_ELS_LOST];
+  wire page_read = apb_done && !s_apb_pwrite && s_apb_paddr >= SLV_REG_STATS_BASE;
+
+  // statistics record fields per lane
+  wire [SLV_NUM_LANE-1:0] rec_set;
+  wire [SLV_NUM_LANE-1:0] rec_erase;
+  wire [SLV_NUM_LANE-1:0] rec_reversed;
+  wire [SLV_NUM_LANE*SLV_ALLOC_W-1:0] rec_alloc;
+
+  genvar lane_idx;
+  generate
+    for (lane_idx = 0; lane_idx < SLV_NUM_LANE; lane_idx = lane_idx + 1) begin : g_lane
+      wire [SLV_ST_REC_W-1:0] rec = lane_st_rec[lane_idx*SLV_ST_REC_W+:SLV_ST_REC_W];
+
+      assign rec_set[lane_idx] = rec[SLV_ST_SLOT_LSB];
+      assign rec_erase[lane_idx] = rec[SLV_ST_ERASE_LSB];
+      assign rec_reversed[lane_idx] = rec[SLV_ST_PERM_LSB+:SLV_PERM_W] == PERM_REVERSED;
+      assign rec_alloc[lane_idx*SLV_ALLOC_W+:SLV_ALLOC_W] = rec[SLV_ST_ALLOC_LSB+:SLV_ALLOC_W];
+    end
+  endgenerate
+
+  // accumulated record of the lowest lane
+  reg                   push_any;
+  reg [ SLV_LANE_W-1:0] push_lane;
+  reg [SLV_ALLOC_W:0]   push_key;
+  integer               push_idx;
+
+  always @(*) begin
+    push_any  = 1'b0;
+    push_lane = {SLV_LANE_W{1'b0}};
+    push_key  = {(SLV_ALLOC_W + 1) {1'b0}};
+    for (push_idx = SLV_NUM_LANE - 1; push_idx >= 0; push_idx = push_idx - 1) begin
+      if (acc_push[push_idx]) begin
+        push_any  = 1'b1;
+        push_lane = push_idx[SLV_LANE_W-1:0];
+        push_key  = {rec_set[push_idx], rec_alloc[push_idx*SLV_ALLOC_W+:SLV_ALLOC_W]};
+      end
+    end
+  end
+
+  // the record before, its lane and entry, and whether it followed its own predecessor the same way
+  reg                  last_push_q;
+  reg [     GAP_W-1:0] push_gap_q;
+  reg [SLV_LANE_W-1:0] last_lane_q;
+  reg [SLV_LANE_W-1:0] older_lane_q;
+  reg [ SLV_ALLOC_W:0] last_key_q;
+  reg                  last_stepped_q;
+
+  wire push_stepped = push_any && last_push_q && push_gap_q == LANE_SPACING && push_key == last_key_q &&
+      push_lane != last_lane_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_push_q    <= 1'b0;
+      push_gap_q     <= {GAP_W{1'b0}};
+      last_stepped_q <= 1'b0;
+    end else if (push_any) begin
+      last_push_q    <= 1'b1;
+      push_gap_q     <= {{(GAP_W - 1) {1'b0}}, 1'b1};
+      last_stepped_q <= push_stepped;
+    end else if (push_gap_q != {GAP_W{1'b1}}) begin
+      push_gap_q <= push_gap_q + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push_any) begin
+      last_lane_q  <= push_lane;
+      older_lane_q <= last_lane_q;
+      last_key_q   <= push_key;
+    end
+  end
+
+  // drain after a commit: ending set, cycle count, ending set's records seen
+  reg               drain_q;
+  reg               drain_set_q;
+  reg [DRAIN_W-1:0] drain_count_q;
+  reg               drain_ending_q;
+
+  wire push_ending = drain_q && |(acc_push & (drain_set_q ? rec_set : ~rec_set));
+  wire push_other = drain_q && |(acc_push & (drain_set_q ? ~rec_set : rec_set));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_q        <= 1'b0;
+      drain_set_q    <= 1'b0;
+      drain_count_q  <= {DRAIN_W{1'b0}};
+      drain_ending_q <= 1'b0;
+    end else if (tm_commit) begin
+      drain_q        <= 1'b1;
+      drain_set_q    <= tm_act_slot[0];
+      drain_count_q  <= {{(DRAIN_W - 1) {1'b0}}, 1'b1};
+      drain_ending_q <= 1'b0;
+    end else if (drain_q) begin
+      drain_q        <= drain_count_q != DRAIN_LAST;
+      drain_count_q  <= drain_count_q + 1'b1;
+      drain_ending_q <= drain_ending_q || push_ending;
+    end
+  end
+
+  // sets holding accumulated records that no page has cleared yet
+  reg [SLV_ST_SETS-1:0] partial_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      partial_q <= {SLV_ST_SETS{1'b0}};
+    end else begin
+      partial_q[0] <= (partial_q[0] && !(acc_clear && !acc_clear_set)) || |(acc_push & ~rec_set);
+      partial_q[1] <= (partial_q[1] && !(acc_clear && acc_clear_set)) || |(acc_push & rec_set);
+    end
+  end
+
+  // waiting flag of the cycle before
+  reg waiting_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q <= 1'b0;
+    end else begin
+      waiting_q <= st_waiting;
+    end
+  end
+
+  // log and statistics state at the last edge before a reset
+  reg [SLV_ELS_LEVEL_W-1:0] before_log_level_q;
+  reg                       before_partial_q;
+
+  always @(posedge clk) begin
+    before_log_level_q <= log_level;
+    before_partial_q   <= |partial_q;
+  end
 
   // completed write to a shadow table word
   wire shadow_write = s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite && !s_apb_pslverr &&
@@ -274,6 +479,96 @@ module slv_cover_chk (
       s_re_tvalid && !s_re_tready && ing_in_sym_q && s_re_tuser == ing_sym_q &&
       !(dsp_beat_ready && dsp_side_ready));
 
+  // late input on its boundary cycles
+  c_late_input_after_deadline :
+  cover property (@(posedge clk) disable iff (!chk_on)
+      ing_ev_late_input && !ing_ev_li_cause && li_elapsed == li_first_late);
+
+  c_late_input_strobe_at_last_beat :
+  cover property (@(posedge clk) disable iff (!chk_on)
+      ing_ev_late_input && ing_ev_li_cause && $past(re_last_handshake, SLV_EV_LI_LAT));
+
+  // each record kind entering the event log
+  c_log_late_input :
+  cover property (@(posedge clk) disable iff (!chk_on) log_valid[SLV_LOG_LATE_INPUT-1] && log_lost == '0);
+
+  c_log_late_output :
+  cover property (@(posedge clk) disable iff (!chk_on) log_valid[SLV_LOG_LATE_OUTPUT-1] && log_lost == '0);
+
+  c_log_slot_skipped :
+  cover property (@(posedge clk) disable iff (!chk_on) log_valid[SLV_LOG_SLOT_SKIPPED-1] && log_lost == '0);
+
+  c_log_late_chan :
+  cover property (@(posedge clk) disable iff (!chk_on) log_valid[SLV_LOG_LATE_CHAN-1] && log_lost == '0);
+
+  c_log_tlast_missing :
+  cover property (@(posedge clk) disable iff (!chk_on) log_valid[SLV_LOG_TLAST_MISSING-1] && log_lost == '0);
+
+  c_log_early_end :
+  cover property (@(posedge clk) disable iff (!chk_on) log_valid[SLV_LOG_EARLY_END-1] && log_lost == '0);
+
+  c_log_sym_seq :
+  cover property (@(posedge clk) disable iff (!chk_on) log_valid[SLV_LOG_SYM_SEQ-1] && log_lost == '0);
+
+  // several records of one cycle, the log full, a record lost
+  c_log_two_records :
+  cover property (@(posedge clk) disable iff (!chk_on) log_kept == 3'd2);
+
+  c_log_three_records :
+  cover property (@(posedge clk) disable iff (!chk_on) log_kept == 3'd3);
+
+  c_log_full :
+  cover property (@(posedge clk) disable iff (!chk_on) log_level == LOG_FULL);
+
+  c_log_two_for_last_place :
+  cover property (@(posedge clk) disable iff (!chk_on) log_kept == 3'd1 && log_lost == 3'd1);
+
+  // accesses meeting an arrival or a loss
+  c_log_pop_last_meets_arrival :
+  cover property (@(posedge clk) disable iff (!chk_on) log_popped && log_level == 1 && log_kept != '0);
+
+  c_log_pop_full_meets_arrival :
+  cover property (@(posedge clk) disable iff (!chk_on) log_popped && log_level == LOG_FULL && log_kept != '0);
+
+  c_log_lost_meets_clear :
+  cover property (@(posedge clk) disable iff (!chk_on) lost_clear && log_lost != '0);
+
+  // statistics records
+  c_stats_set0_record :
+  cover property (@(posedge clk) disable iff (!chk_on) |(acc_push & ~rec_set));
+
+  c_stats_set1_record :
+  cover property (@(posedge clk) disable iff (!chk_on) |(acc_push & rec_set));
+
+  c_stats_erased_record :
+  cover property (@(posedge clk) disable iff (!chk_on) |(lane_st_valid & rec_erase));
+
+  c_stats_reversed_perm :
+  cover property (@(posedge clk) disable iff (!chk_on) |(lane_st_valid & rec_reversed));
+
+  c_stats_three_lanes_one_alloc :
+  cover property (@(posedge clk) disable iff (!chk_on)
+      push_stepped && last_stepped_q && push_lane != older_lane_q);
+
+  c_stats_drain_next_slot :
+  cover property (@(posedge clk) disable iff (!chk_on) push_other && drain_ending_q);
+
+  // statistics pages
+  c_stats_publish :
+  cover property (@(posedge clk) disable iff (!chk_on) st_ev_publish);
+
+  c_stats_page_waits :
+  cover property (@(posedge clk) disable iff (!chk_on) st_waiting && !waiting_q);
+
+  c_stats_overrun :
+  cover property (@(posedge clk) disable iff (!chk_on) st_ev_overrun);
+
+  c_stats_release_at_place :
+  cover property (@(posedge clk) disable iff (!chk_on) pg_place && host_st_ack);
+
+  c_stats_read_at_place :
+  cover property (@(posedge clk) disable iff (!chk_on) pg_place && page_read);
+
   // resets, counted from the first clock edge in reset
   c_reset_mid_symbol :
   cover property (@(posedge clk) disable iff (!chk_armed) reset_edge && before_in_sym_q);
@@ -283,6 +578,12 @@ module slv_cover_chk (
 
   c_reset_apb_access :
   cover property (@(posedge clk) disable iff (!chk_armed) !rst_n && s_apb_psel);
+
+  c_reset_with_records :
+  cover property (@(posedge clk) disable iff (!chk_armed) reset_edge && before_log_level_q != '0);
+
+  c_reset_partial_sums :
+  cover property (@(posedge clk) disable iff (!chk_armed) reset_edge && before_partial_q);
 
 endmodule
 
@@ -294,11 +595,14 @@ bind slv_top slv_cover_chk u_cover_chk (
     .s_apb_penable     (s_apb_penable),
     .s_apb_pwrite      (s_apb_pwrite),
     .s_apb_paddr       (s_apb_paddr),
+    .s_apb_pwdata      (s_apb_pwdata),
+    .s_apb_pstrb       (s_apb_pstrb),
     .s_apb_pready      (s_apb_pready),
     .s_apb_pslverr     (s_apb_pslverr),
     .s_re_tvalid       (s_re_tvalid),
     .s_re_tready       (s_re_tready),
     .s_re_tuser        (s_re_tuser),
+    .s_re_tlast        (s_re_tlast),
     .s_ch_tvalid       (s_ch_tvalid),
     .m_llr_tvalid      (m_llr_tvalid),
     .m_llr_tready      (m_llr_tready),
@@ -320,5 +624,26 @@ bind slv_top slv_cover_chk u_cover_chk (
     .cs_pkt_q          (u_chan_store.cs_pkt_q),
     .dsp_beats         (u_dispatch.dsp_beats),
     .dsp_beat_ready    (u_dispatch.dsp_beat_ready),
-    .dsp_side_ready    (u_dispatch.dsp_side_ready)
+    .dsp_side_ready    (u_dispatch.dsp_side_ready),
+    .tm_act_slot       (tm_act_slot),
+    .tm_cycle          (tm_cycle),
+    .tm_cycle_ts       (tm_cycle_ts),
+    .host_in_deadline  (host_in_deadline),
+    .ing_ev_late_input (ing_ev_late_input),
+    .ing_ev_li_cause   (ing_ev_li_cause),
+    .log_valid         (u_host.u_evlog.log_valid),
+    .log_level         (u_host.u_evlog.log_level),
+    .log_kept          (u_host.u_evlog.log_kept),
+    .log_lost          (u_host.u_evlog.log_lost),
+    .log_popped        (u_host.u_evlog.log_popped),
+    .lane_st_valid     (lane_st_valid),
+    .lane_st_rec       (lane_st_rec),
+    .acc_push          (u_stats.u_acc.acc_push),
+    .acc_clear         (u_stats.u_acc.acc_clear),
+    .acc_clear_set     (u_stats.u_acc.acc_clear_set),
+    .pg_place          (u_stats.u_page.pg_place),
+    .host_st_ack       (host_st_ack),
+    .st_waiting        (st_waiting),
+    .st_ev_publish     (st_ev_publish),
+    .st_ev_overrun     (st_ev_overrun)
 );

@@ -23,6 +23,7 @@ SEED_LOG_OVERFLOW = 9105
 SEED_READ_MEETS_ARRIVAL = 9106
 SEED_RESET_WITH_RECORDS = 9107
 SEED_OTHER_KINDS = 9108
+SEED_RECORDS_ONE_CYCLE = 9109
 
 QPSK, QAM16, QAM64 = spec.SLV_MOD_QPSK, spec.SLV_MOD_QAM16, spec.SLV_MOD_QAM64
 LATE_INPUT, LATE_OUTPUT, SLOT_SKIPPED = spec.SLV_LOG_LATE_INPUT, spec.SLV_LOG_LATE_OUTPUT, spec.SLV_LOG_SLOT_SKIPPED
@@ -41,6 +42,8 @@ TIME_JUMP_OFFSET = 100
 TIME_BEFORE_WRAP = 0x0000_7777_FFFF_F830
 OVERFLOW_ALLOCS = 14
 OVERFLOW_FIRST_PRB = 200
+STROBE_GAP = 20
+HOLD_UNTIL_TOLD = 1 << 40
 
 
 # helpers
@@ -487,6 +490,51 @@ async def event_log_other_kinds(dut):
     await finish(env, sink_always_ready=True)
 
 
+@cocotb.test()
+async def event_log_records_in_one_cycle(dut):
+    hold = LastBeatHold(hold_all=False)
+    env, scenario = await bring_up(dut, SEED_RECORDS_ONE_CYCLE, gate=hold)
+    alloc = Allocation(0xA301, 0, 1, layers=1, mod=QPSK, deadline=1)
+    table = [alloc]
+    await load_slot0(env, scenario, table)
+    hold.hold_until(alloc.rnti, 0, HOLD_UNTIL_TOLD)
+    strobes_before_traffic(env, 2)
+    send_symbol(env, scenario, table, 0, 0)
+    send_symbol(env, scenario, table, 0, 1)
+
+    # three slot strobes in symbol 1: the first captures, the second and third each replace a pending table,
+    # and the last beat of symbol 0, held since it arrived, is taken in the cycle of the third
+    await wait_until(env, lambda: len(env.re.accepted) > spec.SLV_NUM_SC + 1000, 20000, "symbol 1 under way")
+    capture = env.clock.cycle() + 10
+    skip = capture + STROBE_GAP
+    skip_again = skip + STROBE_GAP
+    for cycle in (capture, skip, skip_again):
+        env.timer.schedule(cycle, slot=True)
+    hold.hold_until(alloc.rnti, 0, skip_again)
+    await env.re.wait_idle(40000)
+    await env.wait_llr_idle()
+
+    finished = {b.symbol: b.cycle for b in env.sink.beats if b.last}
+    end1 = env.re.accepted[2 * spec.SLV_NUM_SC - 1].cycle
+    cocotb.log.info("measured: strobes in cycles %d, %d and %d, symbol 1 ended in %d, last beats in %s",
+                    capture, skip, skip_again, end1, finished)
+    assert finished[0] == skip_again and end1 > skip_again, "the stimulus missed its cycles"
+    counters = await env.apb.read_event_counters()
+    records = await EventLogReader(env.apb).drain()
+    show("records of one cycle", records)
+    time = env.timer.time_at
+    wanted = [(LATE_INPUT, 1, 0, 1, 0, 0, time(capture)),
+              (LATE_INPUT, 1, 0, 1, 0, 0, time(skip)),
+              (SLOT_SKIPPED, 0, 0, 0, 1, 0, time(skip)),
+              (LATE_INPUT, 1, 0, 1, 0, 0, time(skip_again)),
+              (LATE_OUTPUT, 0, 0, 0, 0, alloc.rnti, time(skip_again)),
+              (SLOT_SKIPPED, 0, 0, 0, 2, 0, time(skip_again)),
+              (LATE_OUTPUT, 0, 0, 1, 0, alloc.rnti, time(finished[1]))]
+    assert summary(records) == wanted, f"log {summary(records)}, expected {wanted}"
+    assert counters == {"LATE_INPUT": 3, "LATE_OUTPUT": 2, "EVLOG_LOST": 0}, counters
+    await finish(env)
+
+
 # the model alone on hand-made logs
 
 class Timeline:
@@ -622,3 +670,7 @@ def test_event_log_reset_mid_traffic():
 
 def test_event_log_other_kinds():
     run_top("test_top_events", Path(__file__).parent, "event_log_other_kinds", SEED_OTHER_KINDS)
+
+
+def test_event_log_records_in_one_cycle():
+    run_top("test_top_events", Path(__file__).parent, "event_log_records_in_one_cycle", SEED_RECORDS_ONE_CYCLE)
