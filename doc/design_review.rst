@@ -131,9 +131,9 @@ Ordering plan
 The ordering plan of the QR engine chapter (a real-valued sorted QR by
 pivoted Cholesky in place of the CORDIC array, chosen by the detection order
 study) was reviewed by a reviewer who had no part in it and was given only the
-requirements and the plan. The plan is not built. Its fixes are written into
-the plan's section Review outcome, and the tests named below are to be written
-with the build.
+requirements and the plan. The plan is not built, because it replaces the
+CORDIC Givens and Householder QR that the requirements name (case Q4). Its
+fixes are written into the plan, and no test covers them while it is unbuilt.
 
 .. list-table::
    :header-rows: 1
@@ -153,14 +153,13 @@ with the build.
      - High
      - Gram words of about 28 bits with 26 fractional bits, and a dead-pivot
        threshold relative to the column's own norm.
-     - to be written: directed QR tiles with near-collinear and rank-one
-       channels against a floating-point greedy order
+     - plan not built
    * - Q2
      - A diagonal channel with one layer 47 dB below the others loses that
        layer to the fixed 4 LSB dead-pivot threshold, and all its LLRs are 0.
      - Medium
      - As Q1, with a stated column dynamic range of 60 dB.
-     - to be written: orthogonal layers at -36 to -54 dB against numpy
+     - plan not built
    * - Q3
      - With fewer than four layers, a zero column or a zero channel, the norm
        of z is 0.27 to 0.99 of the norm of the scaled y, so the invariant on
@@ -168,14 +167,15 @@ with the build.
      - High
      - Carry the norm of y through the update and output the residual, so the
        invariant becomes the norm of z plus the residual.
-     - to be written: QR checker assertion on every tile
+     - plan not built
    * - Q4
      - The requirements name a CORDIC Givens and Householder QR. The plan
        replaces it.
      - High
-     - The change needs the customer's agreement before it is built. Until
-       then the CORDIC QR stays and the ratio miss stays a known issue.
-     - decision pending
+     - Not built. The CORDIC QR stays, and its order is changed instead to
+       the V-BLAST order from the Gram minors (section Detection order
+       below), the best option of the study that keeps it.
+     - the soft-accuracy acceptance test, with its ratios in the known issues
    * - Q5
      - On singular tiles the plan's R is correct but differs from
        ``numpy.linalg.qr`` on the dead columns, so a comparison with numpy
@@ -184,14 +184,14 @@ with the build.
      - Compare with numpy on the live columns only, check dead rows and
        columns for zero and R transposed times R against the permuted Gram
        matrix on every tile.
-     - to be written: QR unit tests on singular tiles
+     - plan not built
    * - Q6
      - The three-level compare tree over seven signed 20-bit values takes
        about 3.0 to 3.4 ns against 2.713 ns.
      - Medium
      - Compare all 21 pairs in parallel and form the one-hot pivot with a
        six-input AND.
-     - to be run: synthesis of the QR engine at the slow corner
+     - plan not built
    * - Q7
      - On the ten-times sample the chosen option gives 1.35 at 64-QAM 22 dB,
        so it misses 1.25 on a larger sample even where the acceptance seeds
@@ -205,7 +205,7 @@ with the build.
        Gram values in the rule, and the two disagree on near ties.
      - Low
      - One rule, on the rounded Gram values with ties to the lower index.
-     - to be written: directed tile against the bit-exact model
+     - plan not built
    * - Q9
      - Two equal full-scale columns give a Gram sum of 2^33, one past a 34-bit
        signed word. The scaled y leaves only 3 fractional bits in a 16-bit
@@ -215,10 +215,91 @@ with the build.
      - Low
      - 35-bit signed sums, the matched filter formed before the scale, a
        signed 5-bit exponent, area from synthesis.
-     - to be run: full-scale and minimum-amplitude tiles, synthesis
+     - plan not built
 
 Checked and found sound: the fraction-free algebra and the R and z formulas,
 the latency of 196 cycles for every case, back-to-back tiles through the
 update array and the side pipeline, inactive layers, the all-zero channel and
 minimum amplitude against numpy, and the soft unit's bit mapping per real
 column.
+
+Detection order
+---------------
+
+The change of the QR engine's order from the column norms to the V-BLAST
+order from the Gram minors (QR engine chapter, section Detection order) was
+reviewed by a reviewer who had no part in it and was given only the
+requirements and that section. The reviewer wrote a separate model of the
+five integer steps and compared it with the exact order on the same codes.
+The section carries the fixes below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Case
+     - Failing case on the plan
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - The block shift only shifted right, so channels whose squared column
+       norms stay below 2^16 kept few bits in the minors. Diagonal codes 40,
+       30, 20 and 10 gave [3, 2, 0, 1] instead of the full reversal, and 348
+       of 1,000 Rayleigh tiles 20 dB below unit gain were ordered wrongly.
+     - Medium
+     - The shift also goes left, down to -16, so every nonzero channel keeps
+       16 bits in its largest diagonal.
+     - ``unit/qr_order/test_qr_order.py``
+       test_separated_channels_follow_float_vblast at 0.05 and 0.25 of unit
+       gain, test_vectorized_model_matches_scalar_steps, ``unit/qr/test_qr.py``
+       random_tiles and directed_tiles against the model
+   * - D2
+     - A zero or repeated column makes the minors 0/0, so the tie rule picks
+       the root by index even in exact arithmetic, and the plan claimed that
+       one of two equal columns is never at the root.
+     - Medium
+     - The claims are withdrawn. The order among such columns follows the
+       rounding and the tie rule, every order gives a correct R and z, and
+       the permutation is checked against the model. A zero column still
+       ends at position 0, because every minor that holds it is exactly 0.
+     - ``unit/qr_order/test_qr_order.py`` test_equal_columns_are_detected_last,
+       test_zero_channel_gives_identity, ``unit/qr/test_qr.py`` directed_tiles
+       (zero column, three equal columns, zero channel)
+   * - D3
+     - The narrowing by 2^16 in step 4 rounds each triple differently, so
+       near ties flip. In 1,141 of 50,000 orthogonal tiles the order is not
+       the sorted order of D.
+     - Medium
+     - Kept, because the flips fall on layers whose minors lie within a few
+       parts in 2^16 and the order study measures the integer order within
+       one error of the floating-point one on 181,440 vectors. The claim for
+       orthogonal columns is limited to clearly different norms.
+     - detection order study, option c1q on both samples
+       (``python3 dv/model/ordering_study.py``)
+   * - D4
+     - The widths of g, Mn, Pn, Tr, Ti and C and the signedness of the
+       compares were not stated, and C goes negative (-196,603 seen).
+     - Low
+     - Widths stated in the section, every compare signed, the mapping of
+       illegal layer counts stated.
+     - ``unit/qr_order/test_qr_order.py`` test_full_scale_codes_stay_in_range,
+       test_illegal_layer_counts_act_as_four, test_no_layer_is_identity_with_zero_state
+   * - D5
+     - The specification's latency table still gave 44 and 192, so a model
+       built from it would predict every beat 5 cycles early.
+     - Medium
+     - The latency table gives 49 and 197.
+     - ``top/test_accept_latency.py``, every tile against the model at 197
+   * - D6
+     - The plan gave no area. The steps need about 182 multipliers per lane
+       against about 32 for the norm ranking.
+     - Low
+     - Area taken from synthesis of the QR engine and stated in the QR
+       engine chapter.
+     - ``make synth SYNTH_TOP=slv_qr``
+
+Checked and found sound: the widths of steps 1 to 3, the algebra of the 3x3
+minor, the zero channel, one to three layers with inactive layers in place,
+exact ties, the full reversal with orthogonal columns, the cadence, and the
+latency of 197 cycles against the limit of 200 and the 208-cycle credit.
