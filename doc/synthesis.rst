@@ -281,7 +281,8 @@ Placement and routing
 
 Every unit under 40,000 cells is placed and routed whole by the stock
 OpenROAD-flow-scripts flow on the ASAP7 platform, starting from the netlist of
-synthesis. All units share ``syn/config.mk``, with the unit as
+synthesis. A larger unit is laid out by its own sub-units, each under that
+size, as described below. All units share ``syn/config.mk``, with the unit as
 ``DESIGN_NAME``, and ``syn/constraints.sdc`` as it stands for synthesis. The
 layout is timed at two corners, WC with the SS libraries and BC with the FF
 libraries, with propagated clocks and the parasitics extracted from the
@@ -294,6 +295,9 @@ same as ``make synth``.
 
    * - Setting
      - Value
+   * - Platform
+     - a copy of the ASAP7 platform made for each run by
+       ``syn/make_platform.py``, with the register-file abstract corrected
    * - Corners
      - ``WC`` and ``BC``, the macros' own libraries at both
    * - ``CORE_UTILIZATION``
@@ -316,6 +320,112 @@ count in buffers, which leaves hundreds of hold violations at BC. The hook
 after clock tree synthesis therefore repeats the repair with a higher limit
 before routing.
 
+Every port has its own minimum and maximum delay (see Constraints), so hold
+at the unit's edge is checked against the earliest arrival that a
+neighbouring register can give, and setup against the latest. The only
+timing exception is the false path from ``rst_n``.
+
+Register-file abstract
+~~~~~~~~~~~~~~~~~~~~~~
+
+The ``fakeregfile_128x64`` abstract of the platform leaves the first 0.1 um
+of the macro open on M4, where its signal pins lie. Its M4 power pins start
+24 nm beyond the pin column. The router therefore landed a via from M5 on
+243 of the 420 pins of the two macros, and the M4 enclosure of each such via
+reached to within 20 nm of the end of a power pin. Every one of the 628 violations of the first layout of
+``slv_output`` lay in that gap, on M4 at the pin edge of the two macros, and
+all of them were between a signal net and ``VDD`` or ``VSS``. The power pins
+are 96 nm wide, so the rules for wide metal apply to them and ask for 72 nm.
+A larger halo or another macro placement cannot change a spacing inside the
+abstract.
+
+The abstracts of the ``fakeram7`` macros of the same platform cover the
+whole macro on M4, and the channel store routes without a violation next to
+them. ``syn/make_platform.py`` copies the platform into the unit's build
+folder for every run and extends the M4 obstruction of the register file to
+the full macro in the same way. The router then reaches each pin along its
+own track from outside the macro, and the layout of ``slv_output`` has no
+via left on the pin column. The copy is made at run time and is not kept in the repository. The
+copy fails the run if the abstract does not have exactly one M4 obstruction
+to extend.
+
+Units above 40,000 cells
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``slv_output`` synthesizes to 40,093 cells for layout. It is only just over
+the limit, so it is laid out whole.
+
+.. list-table:: Sub-units laid out in place of a large unit
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Laid out as
+     - Deepest paths held
+   * - ``slv_lane``
+     - 579,095
+     - ``slv_kbest_root``, ``slv_ped_sort``, ``slv_kbest_compl``,
+       ``slv_lane_quality``, ``slv_soft_gain``
+     - PED and residual multiply-add of the first-child stage, the
+       multiply-add that updates the residuals of the rows below, the
+       sorter, the completion residual, the signal squares of the quality
+       estimate, the gain mantissa
+   * - ``slv_stats``
+     - 57,292
+     - ``slv_stats_acc``, ``slv_stats_form``, ``slv_stats_page``
+     - lane select and energy sums ahead of the register-file macros, the
+       SINR and EVM dividers, the host read path
+
+The root holds a first-child stage (``slv_kbest_pe2`` with
+``slv_kbest_residual``) for the widest column and the residual update of all
+seven rows below it, and every K-best level repeats the same two circuits for
+fewer rows. Its deepest path (36 cells, ``rt_dsel_sym_q`` to ``rt_dupd_c_q``)
+is that update. With the PED sorter, the completion stage and the quality
+unit, whose square of a diagonal product runs through 46 cells, the chosen
+sub-units hold the deepest arithmetic of the K-best search and of the
+quality estimate. In the statistics unit the accumulator holds the lane and
+position select and the sum of two levels' energies that feed the
+register-file macros (44 cells), the formatter holds both dividers (51 cells
+for one quotient bit), and the page holds the host read multiplexer, which
+is the latest path of ``slv_stats`` from port to port. Together the three
+hold all of ``slv_stats`` but its set control and per-set counts.
+
+Three paths of the lane are not held by any laid-out sub-unit, because no
+module under 40,000 cells contains them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Module and size
+     - Reason
+   * - QR rotation, ``qr_ctrl_q`` through ``slv_cordic_dir`` and
+       ``slv_cordic_pair`` to ``qr_re_q`` (53 cells)
+     - ``slv_qr``, over 140,000 cells. Its column sorter ``slv_qr_sort`` has
+       106,561 and the order unit inside it, ``slv_qr_order``, 88,217.
+     - ``slv_cordic_pair`` has no register. Laid out alone it would get
+       0.40 of the period from input to output instead of nearly the whole
+       cycle between the registers of ``slv_qr``, and misses that by 292 ps
+       in synthesis.
+   * - head slot read and next residual of a level, ``ps_tag_q`` to
+       ``lv_nxtb_q`` (33 to 35 cells)
+     - ``slv_kbest_level``, 60,875 cells at its default ``LEVEL`` of 6 and
+       56,215 at ``LEVEL`` 2
+     - A smaller ``LEVEL`` removes only update rows. The bulk is the ten
+       parent slots of each bank, whose number is not a parameter.
+   * - gain product of the LLRs, ``soft_gain_s1`` to ``soft_pp_lo_s2``
+       (37 cells)
+     - ``slv_soft_llr``, 45,847 cells
+     - The LLR count is fixed by the include file and is not a parameter.
+
+A level or an LLR stage at reduced size needs a parameter for its slot or
+LLR count in the RTL. ``slv_kbest_level`` and ``slv_soft_llr`` were also laid
+out whole, past the limit, to check these two paths. Their figures are given
+separately below and are not part of ``make pnr``.
+
+Passing a layout
+~~~~~~~~~~~~~~~~
+
 A unit passes when every signal net is routed, the router reports no DRC
 violation, and the worst setup and hold slack are not negative at WC or at
 BC. ``syn/check_layout.py`` reads these figures from the reports of the flow
@@ -336,10 +446,15 @@ of a run are listed in ``tools/README.rst``.
 Layout results
 ~~~~~~~~~~~~~~
 
-The figures below were measured with ``make pnr`` at its default settings
-on the RTL of commit ``fd24685``, with 4 threads. Cells and area are those
-of the routed layout, with the hold buffers and tap cells and without the
-fill. Utilization is that area over the core area. Slacks are in ps.
+Cells and area are those of the routed layout, with the hold buffers and tap
+cells and without the fill. Utilization is that area over the core area.
+Slacks are in ps. All fourteen units were measured by one call of
+``make pnr NUM_CORES=2`` with ``PNR_UNITS`` set to the units of the tables.
+Commits were made while it ran, so the sources range from commit
+``76fe9fe`` to ``742124c``, and the commit of each unit is given in
+``tools/logs/pnr.txt``. ``slv_lane_quality`` was measured with uncommitted
+changes to ``rtl/lane/slv_lane_quality.v`` and must be measured again once
+they are committed.
 
 .. list-table:: Size after routing
    :header-rows: 1
@@ -368,12 +483,6 @@ fill. Utilization is that area over the core area. Slacks are in ps.
      - 10,223
      - 4,833
      - 60 %
-   * - ``slv_output``
-     - 40,017
-     - 68,421
-     - 21,525
-     - 8,336
-     - 61 %
    * - ``slv_chan_store``
      - 15,579
      - 39,053
@@ -386,6 +495,60 @@ fill. Utilization is that area over the core area. Slacks are in ps.
      - 2,599
      - 1,382
      - 66 %
+   * - ``slv_output``
+     - 40,093
+     - 68,958
+     - 22,003
+     - 8,377
+     - 61 %
+   * - ``slv_kbest_root``
+     - 26,467
+     - 39,355
+     - 7,661
+     - 4,338
+     - 58 %
+   * - ``slv_ped_sort``
+     - 2,411
+     - 2,969
+     - 99
+     - 311
+     - 52 %
+   * - ``slv_kbest_compl``
+     - 5,303
+     - 8,024
+     - 764
+     - 914
+     - 58 %
+   * - ``slv_soft_gain``
+     - 1,306
+     - 1,602
+     - 77
+     - 180
+     - 51 %
+   * - ``slv_lane_quality``
+     - 35,307
+     - 59,647
+     - 18,780
+     - 6,984
+     - 64 %
+   * - ``slv_stats_acc``
+     - 12,464
+     - 28,111
+     - 11,447
+     - 3,750
+     - 68 %
+   * - ``slv_stats_form``
+     - 5,267
+     - 7,947
+     - 687
+     - 779
+     - 60 %
+   * - ``slv_stats_page``
+     - 30,969
+     - 57,802
+     - 22,664
+     - 6,970
+     - 64 %
 
 .. list-table:: Worst slack, routing and equivalence
    :header-rows: 1
@@ -399,6 +562,7 @@ fill. Utilization is that area over the core area. Slacks are in ps.
      - DRC
      - Equivalence
      - Run time (s)
+     - Target
    * - ``slv_dispatch``
      - +307
      - +40
@@ -407,7 +571,8 @@ fill. Utilization is that area over the core area. Slacks are in ps.
      - 14,166
      - 0
      - equivalent
-     - 98
+     - 161
+     - ``make pnr``
    * - ``slv_timing``
      - +604
      - +51
@@ -416,7 +581,8 @@ fill. Utilization is that area over the core area. Slacks are in ps.
      - 7,400
      - 0
      - equivalent
-     - 84
+     - 174
+     - ``make pnr``
    * - ``slv_host``
      - +486
      - +16
@@ -425,25 +591,18 @@ fill. Utilization is that area over the core area. Slacks are in ps.
      - 37,008
      - 0
      - equivalent
-     - 175
-   * - ``slv_output``
-     - +899
-     - +24
-     - +970
-     - +7
-     - 67,913
-     - 628
-     - equivalent
-     - 288
+     - 403
+     - ``make pnr``
    * - ``slv_chan_store``
      - +499
      - +70
      - +843
-     - +7
+     - +6
      - 36,217
      - 0
      - equivalent
-     - 248
+     - 495
+     - ``make pnr``
    * - ``slv_ingest``
      - +234
      - +25
@@ -452,38 +611,162 @@ fill. Utilization is that area over the core area. Slacks are in ps.
      - 14,051
      - 0
      - equivalent
-     - 99
+     - 133
+     - ``make pnr``
+   * - ``slv_output``
+     - +887
+     - +31
+     - +963
+     - +6
+     - 68,457
+     - 0
+     - equivalent
+     - 249
+     - ``make pnr``
+   * - ``slv_kbest_root``
+     - +440
+     - +31
+     - +786
+     - +7
+     - 41,653
+     - 0
+     - equivalent
+     - 213
+     - ``make pnr``
+   * - ``slv_ped_sort``
+     - +247
+     - +42
+     - +1,090
+     - +9
+     - 2,898
+     - 0
+     - equivalent
+     - 72
+     - ``make pnr``
+   * - ``slv_kbest_compl``
+     - +442
+     - +21
+     - +1,165
+     - +5
+     - 9,723
+     - 0
+     - equivalent
+     - 93
+     - ``make pnr``
+   * - ``slv_soft_gain``
+     - +309
+     - +58
+     - +1,103
+     - +11
+     - 1,759
+     - 0
+     - equivalent
+     - 78
+     - ``make pnr``
+   * - ``slv_lane_quality``
+     - +358
+     - +35
+     - +1,397
+     - +4
+     - 62,844
+     - 0
+     - equivalent
+     - 231
+     - ``make pnr``
+   * - ``slv_stats_acc``
+     - +585
+     - +56
+     - +1,497
+     - +7
+     - 29,662
+     - 0
+     - equivalent
+     - 123
+     - ``make pnr``
+   * - ``slv_stats_form``
+     - +234
+     - +23
+     - +787
+     - +7
+     - 9,180
+     - 0
+     - equivalent
+     - 87
+     - ``make pnr``
+   * - ``slv_stats_page``
+     - +280
+     - +74
+     - +671
+     - +7
+     - 56,311
+     - 0
+     - equivalent
+     - 217
+     - ``make pnr``
 
 The run time is that of the whole target for one unit, with synthesis, the
-layout and the equivalence check.
+layout and the equivalence check. ``tools/logs/pnr.txt`` has the step times
+and the lines of ``syn/check_layout.py``.
 
-Open layout failures
-~~~~~~~~~~~~~~~~~~~~
+.. list-table:: Whole layouts past the limit, not among the default units of ``make pnr``
+   :header-rows: 1
 
-``slv_output`` fails the router DRC with 628 violations. All of them lie on
-M4 at the edge of the two ``fakeregfile_128x64`` macros, between the wires
-that reach the signal pins and the ends of the power pins. The abstract of
-the macro places its signal pins 24 nm from the ends of its M4 power pins,
-which leaves no room for the end-of-line and corner spacing rules. A global
-routing halo of two gcells around the macros was tried and did not change
-the count. The fix belongs in the abstract of the register file, and no
-setting of the flow was found to clear it.
+   * - Unit
+     - Cells after synthesis
+     - Cells after routing
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Routed nets
+     - DRC
+     - Equivalence
+     - Run time (s)
+     - Target
+   * - ``slv_soft_llr``
+     - 46,908
+     - 62,857
+     - +367
+     - +19
+     - +1,138
+     - +5
+     - 70,552
+     - 0
+     - equivalent
+     - 506
+     - ``make pnr``
+   * - ``slv_kbest_level``
+     - 59,161
+     - 103,477
+     - +368
+     - +48
+     - +1,146
+     - +6
+     - 104,842
+     - 0
+     - equivalent
+     - 803
+     - ``make pnr``
 
-``slv_output`` also synthesizes to 40,017 cells, just over the limit for a
-unit laid out whole. Its figures above are of a whole layout and do not
-replace the layout at reduced size that the rule asks for.
+These two were measured with
+``make pnr PNR_UNITS="slv_soft_llr slv_kbest_level" NUM_CORES=2`` on the RTL
+of commit ``76fe9fe``. Both close with more than 360 ps of setup slack at WC,
+so the level's head slot read and the gain product of the LLRs keep a margin
+after layout as well.
 
-Hold repair adds 1.5 to 3.3 hold buffers for every register, and the cell
-count after routing is 1.7 to 2.5 times that of synthesis. The reason is the
-50 ps clock uncertainty, which ``syn/constraints.sdc`` applies to hold as well
-as to setup. At BC a
+Hold repair adds from 0.3 (``slv_ped_sort``) to 3.6 (``slv_stats_acc``)
+hold buffers for every register, and the cell count after routing is 1.2 to
+2.5 times that of synthesis. The reason is the 50 ps clock uncertainty, which
+``syn/constraints.sdc`` applies to hold as well as to setup. At BC a
 register's clock-to-output delay alone is about 40 ps, so nearly every short
 path needs a buffer.
 
 Not run
 -------
 
-Placement and routing, both corners and equivalence have been run only for
-the six units of the layout results. The units above 40,000 cells have not
-been laid out, and simulation of the netlists has not been run. The synthesis
-figures of the other units are estimates of synthesis alone.
+Placement and routing have not been run on ``slv_qr``, ``slv_qr_sort``,
+``slv_qr_order`` or ``slv_cordic_pair``, so the QR rotation, which is the
+latest path of the lane and of the top by the synthesis estimate, has no
+layout figure. The lane and the statistics unit have not been laid out
+whole, nor has ``slv_top``. Simulation of the netlists has not been run. The
+synthesis figures of the other units are estimates of synthesis alone.
