@@ -13,7 +13,7 @@ repo=$(cd "$(dirname "$0")/.." && pwd)
 status=0
 
 mkdir -p "$out_dir"
-rm -rf "$out_dir/synth" "$out_dir/flow" "$out_dir/eq"
+rm -rf "$out_dir/synth" "$out_dir/flow" "$out_dir/eq" "$out_dir/platform"
 mkdir -p "$out_dir/synth" "$out_dir/flow" "$out_dir/eq/in"
 cd "$repo"
 
@@ -44,11 +44,19 @@ done
 gatesyn ref --top "$unit" "${lib_args[@]}" -o "$out_dir/eq/in/ref.v" --findings "$out_dir/eq/in/ref.findings" \
   -F "$out_dir/rtl/slv_top.f" > "$out_dir/eq/ref.log" 2>&1 || status=1
 
+# platform copy with the corrected register-file abstract
+platform_dir=$out_dir/platform/asap7
+if ! python3 syn/make_platform.py --source "$FLOW_HOME/platforms/asap7" --dest "$platform_dir"; then
+  echo "$unit: platform copy failed"
+  exit 1
+fi
+
 # placement and routing
 start=$SECONDS
 make -C "$out_dir/flow" -f "$FLOW_HOME/Makefile" \
   DESIGN_CONFIG="$repo/syn/config.mk" \
   DESIGN_NAME="$unit" \
+  PLATFORM_DIR="$platform_dir" \
   WORK_HOME="$out_dir/flow" \
   OPENROAD_EXE="$(command -v laypnr)" \
   SYNTH_NETLIST_FILES="$out_dir/synth/$unit.v" \
