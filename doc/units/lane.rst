@@ -4,7 +4,7 @@ Lane
 A lane (``slv_lane``) detects one tile of four vectors every 40 cycles. It
 contains one sorted QR engine (``slv_qr``), one K-best search (``slv_kbest``)
 and one soft-output unit (``slv_soft``), a queue of the descriptor fields that
-the soft-output unit needs, the feed that hands the tile's four Z vectors to
+the soft-output unit and the quality record need, the feed that hands the tile's four Z vectors to
 the search 10 cycles apart, and the quality unit (``slv_lane_quality``) that
 forms one record per tile for the quality statistics unit. The top level instantiates three lanes. A lane
 never stalls, and every step runs a fixed number of cycles after
@@ -105,9 +105,9 @@ the queue entry in the same cycle and from a copy held for vectors 1 to 3.
 Descriptor queue
 ----------------
 
-The queue has 8 entries in flops, each holding layers, modulation, scale,
-noise reciprocal and erase (36 bits) and the column permutation (8 bits).
-Three pointers walk it in tile order:
+The queue is held in flops. Each entry holds layers, modulation, scale, noise
+reciprocal, erase, valid mask, allocation and slot (52 bits) and the column
+permutation (8 bits). Four pointers walk it in tile order:
 
 .. list-table::
    :header-rows: 1
@@ -124,12 +124,20 @@ Three pointers walk it in tile order:
    * - soft
      - at the fourth ``kb_cand_start`` of a tile
      - fields and permutation presented to ``slv_soft`` at every window start
+   * - record
+     - at ``lane_st_pop``, the cycle before ``lane_st_valid``
+     - layers and valid mask given to ``slv_lane_quality`` for the residuals
+       of every vector, and allocation, slot, valid mask, erase and noise
+       reciprocal taken into the record
 
-An entry lives from ``lane_start`` to the tile's fourth window, which is at
-most 44 + 30 + 96 = 170 cycles with the budgeted unit latencies. With tiles
-at least 40 cycles apart no more than five entries are in use. Reset empties
-the queue and stops any vector feed, and a tile in flight during reset is
-lost.
+An entry lives from ``lane_start`` to the cycle before ``lane_st_valid``, a
+span of ``SLV_QR_LAT + SLV_KB_LAT + 30 + SLV_ST_Q_LAT - 1`` cycles. The depth
+is the power of two at or above the number of tiles that can start within
+that span at one tile per 40 cycles, and ``slv_lane`` derives it from these
+localparams. With ``SLV_QR_LAT`` = 49 the span is 187 cycles, five tiles are
+in flight and the queue has 8 entries. The depth stays at 8 up to a span of
+319 cycles. Reset empties the queue and stops any vector feed, and a tile in
+flight during reset is lost.
 
 Checker
 -------
@@ -146,9 +154,12 @@ Checker
    * - ``a_search_spacing``
      - vectors enter the search at least 10 cycles apart
    * - ``a_queue_bound``
-     - no more tiles held than the queue has entries
+     - no more tiles held between ``lane_start`` and ``lane_st_pop`` than the
+       queue has entries
    * - ``a_queue_not_empty``
      - every candidate window has a queue entry
+   * - ``a_pop_after_windows``
+     - ``lane_st_pop`` only for a tile whose four windows have passed
    * - ``a_qr_time``
      - ``qr_out_valid`` exactly ``SLV_QR_LAT`` after ``lane_start``
    * - ``a_window_time``
@@ -156,6 +167,9 @@ Checker
    * - ``a_llr_time``
      - ``lane_llr_valid`` exactly at ``t + SLV_LANE_LLR_LAT + 10v`` and at no
        other time
+   * - ``a_rec_time``
+     - ``lane_st_valid`` exactly ``SLV_ST_REC_LAT`` after ``lane_start`` and at
+       no other time
 
 Verification
 ------------
@@ -185,8 +199,8 @@ appears exactly at ``lane_start + SLV_LANE_LLR_LAT + 10v``.
 ``dv/tests/unit/lane/test_lane_quality.py`` checks the quality record of
 every tile against the QR and K-best models (see the quality statistics unit
 chapter for its tests). Its build also binds ``rtl/checkers/slv_lane_quality_chk.sv``,
-which asserts the record's cycle and the bounds of the R and Z store and of
-the record's descriptor queue.
+which asserts the bound of the R and Z store and that every candidate window
+finds its tile there.
 
 Both tests passed with ``SLV_QR_LAT`` = 44 and ``SLV_KB_LAT`` = 94, which
 give a lane LLR latency of 153 cycles. The bound checkers of the QR engine,

@@ -470,8 +470,9 @@ Lane quality unit
 permutation of up to four tiles, written at ``qr_out_valid`` and released after
 the residuals of vector 3. A tile's entry is needed for ``SLV_KB_LAT + 40``
 cycles after its QR output, less than the 160 cycles after which four more
-tiles can arrive. The descriptor fields of the record wait in an 8-entry queue
-from ``lane_start``.
+tiles can arrive. The descriptor fields of the record come from the lane's own
+context queue, through a read pointer that the quality unit advances when it
+sends the record.
 
 .. list-table::
    :header-rows: 1

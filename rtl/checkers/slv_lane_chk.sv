@@ -9,11 +9,14 @@ module slv_lane_chk #(
     qr_out_valid,
     kb_in_valid,
     kb_cand_start,
-    lane_llr_valid
+    lane_st_pop,
+    lane_llr_valid,
+    lane_st_valid
 );
 
   `include "slv_params.vh"
   `include "slv_latency.vh"
+  `include "slv_stats.vh"
 
   input wire clk;
   input wire rst_n;
@@ -21,7 +24,9 @@ module slv_lane_chk #(
   input wire qr_out_valid;
   input wire kb_in_valid;
   input wire kb_cand_start;
+  input wire lane_st_pop;
   input wire lane_llr_valid;
+  input wire lane_st_valid;
 
   // checks start at the first reset
   wire chk_armed;
@@ -34,13 +39,15 @@ module slv_lane_chk #(
   );
 
   localparam int LastVec = (SLV_TILE_VEC - 1) * SLV_VEC_PERIOD;
-  localparam int HistLen = SLV_LANE_LLR_LAT + LastVec;
   localparam int WinLat = SLV_QR_LAT + SLV_KB_LAT;
+  localparam int RecLat = WinLat + LastVec + SLV_ST_Q_LAT;
+  localparam int HistLen = SLV_LANE_LLR_LAT + LastVec > RecLat ? SLV_LANE_LLR_LAT + LastVec : RecLat;
 
-  // start history, and tiles held between start and fourth window
+  // start history, tiles held up to their fourth window and up to their record
   logic [HistLen-1:0] chk_start_d;
   int unsigned chk_since_start;
   int unsigned chk_since_kb;
+  int chk_soft_held;
   int chk_held;
   logic [1:0] chk_win_vec;
 
@@ -49,6 +56,7 @@ module slv_lane_chk #(
       chk_start_d     <= '0;
       chk_since_start <= SLV_LANE_PERIOD;
       chk_since_kb    <= SLV_VEC_PERIOD;
+      chk_soft_held   <= 0;
       chk_held        <= 0;
       chk_win_vec     <= '0;
     end else begin
@@ -58,7 +66,8 @@ module slv_lane_chk #(
       if (kb_in_valid) chk_since_kb <= 1;
       else if (chk_since_kb < SLV_VEC_PERIOD) chk_since_kb <= chk_since_kb + 1;
       if (kb_cand_start) chk_win_vec <= chk_win_vec + 1'b1;
-      chk_held <= chk_held + int'(lane_start) - int'(kb_cand_start && chk_win_vec == 2'd3);
+      chk_soft_held <= chk_soft_held + int'(lane_start) - int'(kb_cand_start && chk_win_vec == 2'd3);
+      chk_held <= chk_held + int'(lane_start) - int'(lane_st_pop);
     end
   end
 
@@ -78,7 +87,10 @@ module slv_lane_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) chk_held <= CTX_DEPTH);
 
   a_queue_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) kb_cand_start |-> chk_held > 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) kb_cand_start |-> chk_soft_held > 0);
+
+  a_pop_after_windows :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) lane_st_pop |-> chk_held > chk_soft_held);
 
   // fixed schedule from lane start
   a_qr_time :
@@ -106,6 +118,9 @@ module slv_lane_chk #(
       SLV_LANE_LLR_LAT + 3 * SLV_VEC_PERIOD
   )));
 
+  a_rec_time :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) lane_st_valid == started(RecLat));
+
 endmodule
 
 bind slv_lane slv_lane_chk #(
@@ -117,5 +132,7 @@ bind slv_lane slv_lane_chk #(
     .qr_out_valid  (qr_out_valid),
     .kb_in_valid   (kb_in_valid),
     .kb_cand_start (kb_cand_start),
-    .lane_llr_valid(lane_llr_valid)
+    .lane_st_pop   (lane_st_pop),
+    .lane_llr_valid(lane_llr_valid),
+    .lane_st_valid (lane_st_valid)
 );

@@ -30,16 +30,20 @@ module slv_lane (
   output wire lane_st_valid;
   output wire [SLV_ST_REC_W-1:0] lane_st_rec;
 
-  // an entry lives from lane start to the fourth candidate window, at most
-  // 44 + 30 + 96 cycles, so no more than five tiles are held
-  localparam CTX_DEPTH = 8;
-  localparam CTX_AW = 3;
-  localparam CTX_W = SLV_LAYERS_W + SLV_MOD_W + SLV_SCALE_W + SLV_NREC_W + 1;
+  // an entry is read last by the quality unit, one cycle before the record
+  localparam CTX_SPAN = SLV_QR_LAT + SLV_KB_LAT + (SLV_TILE_VEC - 1) * SLV_VEC_PERIOD + SLV_ST_Q_LAT - 1;
+  localparam CTX_TILES = CTX_SPAN / SLV_LANE_PERIOD + 1;
+  localparam CTX_AW = $clog2(CTX_TILES);
+  localparam CTX_DEPTH = 1 << CTX_AW;
+  localparam CTX_W = SLV_LAYERS_W + SLV_MOD_W + SLV_SCALE_W + SLV_NREC_W + 1 + SLV_TILE_VEC + SLV_ALLOC_W + SLV_SLOT_W;
   localparam CTX_LAYERS_LSB = 0;
   localparam CTX_MOD_LSB = CTX_LAYERS_LSB + SLV_LAYERS_W;
   localparam CTX_SCALE_LSB = CTX_MOD_LSB + SLV_MOD_W;
   localparam CTX_NREC_LSB = CTX_SCALE_LSB + SLV_SCALE_W;
   localparam CTX_ERASE_LSB = CTX_NREC_LSB + SLV_NREC_W;
+  localparam CTX_VMASK_LSB = CTX_ERASE_LSB + 1;
+  localparam CTX_ALLOC_LSB = CTX_VMASK_LSB + SLV_TILE_VEC;
+  localparam CTX_SLOT_LSB = CTX_ALLOC_LSB + SLV_ALLOC_W;
   localparam VEC_W = 2;
   localparam FEED_W = 4;
   localparam [FEED_W-1:0] FEED_DUE = SLV_VEC_PERIOD;
@@ -47,19 +51,25 @@ module slv_lane (
   localparam [VEC_W-1:0] FEED_VEC1 = 1;
   localparam [VEC_W-1:0] FEED_VEC2 = 2;
 
-  // tile fields kept for the search and the soft-output unit
+  // tile fields kept for the search, the soft-output unit and the record
   wire [       CTX_W-1:0] lane_ctx_in;
   reg  [       CTX_W-1:0] lane_ctx_q      [0:CTX_DEPTH-1];
   reg  [  SLV_PERM_W-1:0] lane_perm_q     [0:CTX_DEPTH-1];
   reg  [      CTX_AW-1:0] lane_wr_ptr_q;
   reg  [      CTX_AW-1:0] lane_qr_ptr_q;
   reg  [      CTX_AW-1:0] lane_soft_ptr_q;
+  reg  [      CTX_AW-1:0] lane_st_ptr_q;
   reg  [       VEC_W-1:0] lane_win_vec_q;
   wire [SLV_LAYERS_W-1:0] lane_qr_layers;
   wire [   SLV_MOD_W-1:0] lane_qr_mod;
   wire [       CTX_W-1:0] lane_ctx_soft;
+  wire [       CTX_W-1:0] lane_ctx_st;
+  wire                    lane_st_pop;
 
   assign lane_ctx_in = {
+    lane_desc[SLV_TD_SLOT_LSB+:SLV_SLOT_W],
+    lane_desc[SLV_TD_ALLOC_LSB+:SLV_ALLOC_W],
+    lane_desc[SLV_TD_VMASK_LSB+:SLV_TILE_VEC],
     lane_desc[SLV_TD_ERASE_LSB],
     lane_desc[SLV_TD_NREC_LSB+:SLV_NREC_W],
     lane_desc[SLV_TD_SCALE_LSB+:SLV_SCALE_W],
@@ -70,6 +80,7 @@ module slv_lane (
   assign lane_qr_layers = lane_ctx_q[lane_qr_ptr_q][CTX_LAYERS_LSB+:SLV_LAYERS_W];
   assign lane_qr_mod = lane_ctx_q[lane_qr_ptr_q][CTX_MOD_LSB+:SLV_MOD_W];
   assign lane_ctx_soft = lane_ctx_q[lane_soft_ptr_q];
+  assign lane_ctx_st = lane_ctx_q[lane_st_ptr_q];
 
   // sorted qr
   wire                    qr_out_valid;
@@ -111,6 +122,7 @@ module slv_lane (
       lane_wr_ptr_q   <= {CTX_AW{1'b0}};
       lane_qr_ptr_q   <= {CTX_AW{1'b0}};
       lane_soft_ptr_q <= {CTX_AW{1'b0}};
+      lane_st_ptr_q   <= {CTX_AW{1'b0}};
       lane_win_vec_q  <= {VEC_W{1'b0}};
     end else begin
       if (lane_start) begin
@@ -124,6 +136,9 @@ module slv_lane (
         if (lane_win_vec_q == VEC_LAST) begin
           lane_soft_ptr_q <= lane_soft_ptr_q + 1'b1;
         end
+      end
+      if (lane_st_pop) begin
+        lane_st_ptr_q <= lane_st_ptr_q + 1'b1;
       end
     end
   end
@@ -224,20 +239,25 @@ module slv_lane (
 
   // tile quality record
   slv_lane_quality u_quality (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .lane_start   (lane_start),
-      .lane_desc    (lane_desc),
-      .qr_out_valid (qr_out_valid),
-      .qr_out_r     (qr_out_r),
-      .qr_out_z     (qr_out_z),
-      .qr_out_perm  (qr_out_perm),
-      .kb_cand_start(kb_cand_start),
-      .kb_cand_valid(kb_cand_valid),
-      .kb_cand_path (kb_cand_path),
-      .kb_cand_ped  (kb_cand_ped),
-      .lane_st_valid(lane_st_valid),
-      .lane_st_rec  (lane_st_rec)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .qr_out_valid  (qr_out_valid),
+      .qr_out_r      (qr_out_r),
+      .qr_out_z      (qr_out_z),
+      .qr_out_perm   (qr_out_perm),
+      .kb_cand_start (kb_cand_start),
+      .kb_cand_valid (kb_cand_valid),
+      .kb_cand_path  (kb_cand_path),
+      .kb_cand_ped   (kb_cand_ped),
+      .lane_st_layers(lane_ctx_st[CTX_LAYERS_LSB+:SLV_LAYERS_W]),
+      .lane_st_vmask (lane_ctx_st[CTX_VMASK_LSB+:SLV_TILE_VEC]),
+      .lane_st_alloc (lane_ctx_st[CTX_ALLOC_LSB+:SLV_ALLOC_W]),
+      .lane_st_slot  (lane_ctx_st[CTX_SLOT_LSB+:SLV_SLOT_W]),
+      .lane_st_erase (lane_ctx_st[CTX_ERASE_LSB]),
+      .lane_st_nrec  (lane_ctx_st[CTX_NREC_LSB+:SLV_NREC_W]),
+      .lane_st_pop   (lane_st_pop),
+      .lane_st_valid (lane_st_valid),
+      .lane_st_rec   (lane_st_rec)
   );
 
 endmodule

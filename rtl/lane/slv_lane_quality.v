@@ -1,8 +1,6 @@
 module slv_lane_quality (
     clk,
     rst_n,
-    lane_start,
-    lane_desc,
     qr_out_valid,
     qr_out_r,
     qr_out_z,
@@ -11,22 +9,23 @@ module slv_lane_quality (
     kb_cand_valid,
     kb_cand_path,
     kb_cand_ped,
+    lane_st_layers,
+    lane_st_vmask,
+    lane_st_alloc,
+    lane_st_slot,
+    lane_st_erase,
+    lane_st_nrec,
+    lane_st_pop,
     lane_st_valid,
     lane_st_rec
 );
 
   `include "slv_params.vh"
-  `include "slv_tile_desc.vh"
   `include "slv_kbest.vh"
   `include "slv_stats.vh"
 
   input wire clk;
   input wire rst_n;
-  input wire lane_start;
-  // only the fields of the record are used here
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [SLV_TD_W-1:0] lane_desc;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire qr_out_valid;
   // the lower triangle of R is zero and is not held
   /* verilator lint_off UNUSEDSIGNAL */
@@ -38,6 +37,13 @@ module slv_lane_quality (
   input wire [SLV_CAND_PER_CYCLE-1:0] kb_cand_valid;
   input wire [SLV_CAND_PER_CYCLE*SLV_PATH_W-1:0] kb_cand_path;
   input wire [SLV_CAND_PER_CYCLE*SLV_PED_W-1:0] kb_cand_ped;
+  input wire [SLV_LAYERS_W-1:0] lane_st_layers;
+  input wire [SLV_TILE_VEC-1:0] lane_st_vmask;
+  input wire [SLV_ALLOC_W-1:0] lane_st_alloc;
+  input wire [SLV_SLOT_W-1:0] lane_st_slot;
+  input wire lane_st_erase;
+  input wire [SLV_NREC_W-1:0] lane_st_nrec;
+  output wire lane_st_pop;
   output wire lane_st_valid;
   output wire [SLV_ST_REC_W-1:0] lane_st_rec;
 
@@ -52,21 +58,10 @@ module slv_lane_quality (
   localparam [SLV_R_W-1:0] RES_MAX = {1'b0, {(SLV_R_W - 1) {1'b1}}};
   localparam [SLV_R_W-1:0] RES_MIN = ~RES_MAX + 1'b1;
   localparam HOLD_AW = 2;
-  localparam DQ_DEPTH = 8;
-  localparam DQ_AW = 3;
   localparam WIN_W = 4;
   localparam [WIN_W-1:0] WIN_LAST = SLV_VEC_PERIOD - 1;
   localparam VEC_W = 2;
   localparam [VEC_W-1:0] VEC_LAST = {VEC_W{1'b1}};
-
-  // descriptor fields of the record
-  localparam DQ_ALLOC_LSB = 0;
-  localparam DQ_SLOT_LSB = DQ_ALLOC_LSB + SLV_ALLOC_W;
-  localparam DQ_VMASK_LSB = DQ_SLOT_LSB + SLV_SLOT_W;
-  localparam DQ_ERASE_LSB = DQ_VMASK_LSB + SLV_TILE_VEC;
-  localparam DQ_NREC_LSB = DQ_ERASE_LSB + 1;
-  localparam DQ_LAYERS_LSB = DQ_NREC_LSB + SLV_NREC_W;
-  localparam DQ_W = DQ_LAYERS_LSB + SLV_LAYERS_W;
 
   function integer tri_index;
     input integer row;
@@ -78,33 +73,6 @@ module slv_lane_quality (
 
   integer i;
   integer j;
-
-  // descriptor queue, lane start to record
-  reg  [     DQ_W-1:0] lq_dq_q      [0:DQ_DEPTH-1];
-  reg  [    DQ_AW-1:0] lq_dq_wr_q;
-  reg  [    DQ_AW-1:0] lq_dq_rd_q;
-  wire [     DQ_W-1:0] lq_dq_in;
-  wire [     DQ_W-1:0] lq_dq_head;
-  wire [SLV_LAYERS_W-1:0] lq_head_layers;
-  wire [SLV_TILE_VEC-1:0] lq_head_vmask;
-
-  assign lq_dq_in = {
-    lane_desc[SLV_TD_LAYERS_LSB+:SLV_LAYERS_W],
-    lane_desc[SLV_TD_NREC_LSB+:SLV_NREC_W],
-    lane_desc[SLV_TD_ERASE_LSB],
-    lane_desc[SLV_TD_VMASK_LSB+:SLV_TILE_VEC],
-    lane_desc[SLV_TD_SLOT_LSB+:SLV_SLOT_W],
-    lane_desc[SLV_TD_ALLOC_LSB+:SLV_ALLOC_W]
-  };
-  assign lq_dq_head = lq_dq_q[lq_dq_rd_q];
-  assign lq_head_layers = lq_dq_head[DQ_LAYERS_LSB+:SLV_LAYERS_W];
-  assign lq_head_vmask = lq_dq_head[DQ_VMASK_LSB+:SLV_TILE_VEC];
-
-  always @(posedge clk) begin
-    if (lane_start) begin
-      lq_dq_q[lq_dq_wr_q] <= lq_dq_in;
-    end
-  end
 
   // r and z held from the qr output to the last vector's residuals
   reg  [       TRI_W-1:0] lq_r_q       [0:SLV_ST_HOLD_DEPTH-1];
@@ -212,6 +180,7 @@ module slv_lane_quality (
   wire            lq_tile_done;
 
   assign lq_tile_done = lq_p4_q & (lq_p4_vec_q == VEC_LAST);
+  assign lane_st_pop = lq_tile_done;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -241,20 +210,12 @@ module slv_lane_quality (
     end
   end
 
-  // pointers
+  // hold pointers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lq_dq_wr_q   <= {DQ_AW{1'b0}};
-      lq_dq_rd_q   <= {DQ_AW{1'b0}};
       lq_hold_wr_q <= {HOLD_AW{1'b0}};
       lq_hold_rd_q <= {HOLD_AW{1'b0}};
     end else begin
-      if (lane_start) begin
-        lq_dq_wr_q <= lq_dq_wr_q + 1'b1;
-      end
-      if (lq_tile_done) begin
-        lq_dq_rd_q <= lq_dq_rd_q + 1'b1;
-      end
       if (qr_out_valid) begin
         lq_hold_wr_q <= lq_hold_wr_q + 1'b1;
       end
@@ -390,7 +351,7 @@ module slv_lane_quality (
     for (i = 0; i < LEVELS; i = i + 1) begin
       lq_clamp = lq_clamp_q[i*SLV_R_W+:SLV_R_W];
       lq_res_sq = lq_clamp * lq_clamp;
-      lq_row_on = (i < 2 * lq_head_layers) && lq_head_vmask[lq_p3_vec_q];
+      lq_row_on = (i < 2 * lane_st_layers) && lane_st_vmask[lq_p3_vec_q];
       lq_res_d[i*RES_SQ_W+:RES_SQ_W] = lq_row_on ? lq_res_sq : {RES_SQ_W{1'b0}};
       lq_sig_p3_d[i*SQ_W+:SQ_W] = lq_row_on ? lq_sig_p3_q[i*SQ_W+:SQ_W] : {SQ_W{1'b0}};
     end
@@ -441,11 +402,11 @@ module slv_lane_quality (
 
   always @(posedge clk) begin
     if (lq_tile_done) begin
-      lq_rec_alloc_q <= lq_dq_head[DQ_ALLOC_LSB+:SLV_ALLOC_W];
-      lq_rec_slot_q  <= lq_dq_head[DQ_SLOT_LSB+:SLV_SLOT_W];
-      lq_rec_vmask_q <= lq_head_vmask;
-      lq_rec_erase_q <= lq_dq_head[DQ_ERASE_LSB];
-      lq_rec_nrec_q  <= lq_dq_head[DQ_NREC_LSB+:SLV_NREC_W];
+      lq_rec_alloc_q <= lane_st_alloc;
+      lq_rec_slot_q  <= lane_st_slot;
+      lq_rec_vmask_q <= lane_st_vmask;
+      lq_rec_erase_q <= lane_st_erase;
+      lq_rec_nrec_q  <= lane_st_nrec;
       lq_rec_perm_q  <= lq_tile_perm_q;
       lq_rec_rdiag_q <= lq_rdiag_q;
     end

@@ -2,10 +2,10 @@ from pathlib import Path
 
 import cocotb
 import numpy as np
-from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from common import slv_runner
+from lane_bench import start_lane
 from model import spec_constants as spec
 
 SEED_LANE_UNIT = 5200
@@ -81,15 +81,7 @@ def nrec_for(rng, snr_db):
 
 
 async def run_tiles(dut, tiles, starts, rng):
-    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
-    dut.rst_n.value = 0
-    dut.lane_start.value = 0
-    dut.lane_h.value = 0
-    dut.lane_y.value = 0
-    dut.lane_desc.value = 0
-    for _ in range(3):
-        await RisingEdge(dut.clk)
-    dut.rst_n.value = 1
+    await start_lane(dut)
 
     by_cycle = dict(zip(starts, tiles))
     last = max(starts) + spec.SLV_LANE_LLR_LAT + 3 * spec.SLV_VEC_PERIOD + 5
@@ -158,12 +150,16 @@ async def lane_corner_channels(dut):
     zero[:, 1] = 0
     repeated = base.copy()
     repeated[:, 2] = repeated[:, 0]
-    reversed_norms = base / np.linalg.norm(base, axis=0) * np.array([1.6, 0.8, 0.4, 0.2])
+    # orthogonal columns of decreasing norm, so the detection order is fully reversed
+    reversed_norms = np.linalg.qr(base)[0] * np.array([1.6, 0.8, 0.4, 0.2])
     for channel in (zero, repeated, reversed_norms, base):
         for mod in range(4):
             h, y = random_tile(rng, 4, mod, 20.0, channel.copy())
             tiles.append({"h": h, "y": y, "layers": 4, "mod": mod, "scale": 16, "nrec": nrec_for(rng, 20.0),
                           "erase": 0})
+    from model import qr_model
+    for tile in tiles[8:12]:
+        assert list(qr_model.detection_order(tile["h"], 4)[1][0]) == [3, 2, 1, 0], "reversal case not reversed"
     starts = [5 + spec.SLV_LANE_PERIOD * n for n in range(len(tiles))]
     seen = await run_tiles(dut, tiles, starts, rng)
     check(dut, tiles, starts, seen)

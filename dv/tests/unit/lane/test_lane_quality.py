@@ -2,10 +2,10 @@ from pathlib import Path
 
 import cocotb
 import numpy as np
-from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from common import slv_runner
+from lane_bench import start_lane
 from model import spec_constants as spec
 from test_lane import LANE_CHECKERS, LANE_SOURCES_NEEDED, nrec_for, pack_complex, pack_desc, random_tile
 
@@ -86,15 +86,7 @@ def quality_desc(rng, tile):
 
 
 async def run_records(dut, tiles, starts, rng):
-    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
-    dut.rst_n.value = 0
-    dut.lane_start.value = 0
-    dut.lane_h.value = 0
-    dut.lane_y.value = 0
-    dut.lane_desc.value = 0
-    for _ in range(3):
-        await RisingEdge(dut.clk)
-    dut.rst_n.value = 1
+    await start_lane(dut)
 
     by_cycle = dict(zip(starts, tiles))
     seen = []
@@ -164,11 +156,15 @@ async def quality_corner_channels(dut):
     zero[:, 1] = 0
     repeated = base.copy()
     repeated[:, 2] = repeated[:, 0]
-    reversed_norms = base / np.linalg.norm(base, axis=0) * np.array([1.6, 0.8, 0.4, 0.2])
+    # orthogonal columns of decreasing norm, so the detection order is fully reversed
+    reversed_norms = np.linalg.qr(base)[0] * np.array([1.6, 0.8, 0.4, 0.2])
     strong = base * 3.0
     for channel in (zero, repeated, reversed_norms, strong):
         for mod in range(4):
             tiles.append(make_tile(rng, len(tiles), 4, mod, 15.0, channel.copy()))
+    from model import qr_model
+    for tile in tiles[8:12]:
+        assert list(qr_model.detection_order(tile["h"], 4)[1][0]) == [3, 2, 1, 0], "reversal case not reversed"
     starts = [5 + spec.SLV_LANE_PERIOD * n for n in range(len(tiles))]
     seen = await run_records(dut, tiles, starts, rng)
     check(dut, tiles, starts, seen)
