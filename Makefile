@@ -4,6 +4,7 @@ BUILD ?= $(CURDIR)/build
 SYNTH_TOP ?= slv_top
 SYNTH_DIR ?= $(BUILD)/synth
 export SLV_BUILD_DIR := $(BUILD)
+export CCACHE_DIR ?= $(BUILD)/ccache
 
 include tools/tools.mk
 
@@ -21,14 +22,17 @@ lint:
 	$(VERILATOR_LINT) rtl/lint/verilator.vlt -F rtl/slv_top.f -F rtl/slv_macros.f
 	$(SLANG_LINT) -F rtl/slv_top.f -F rtl/slv_macros.f
 
+# one test at a time per worker, so that the order set in dv/conftest.py holds
+PYTEST = cd dv && python3 -m pytest -n $(NPROC) --dist load --maxschedchunk 1 -q -rxXs --durations 20
+
 test:
-	cd dv && python3 -m pytest -n $(NPROC) -q -rxXs tests/unit tests/top
+	$(PYTEST) tests/unit tests/top
 
 test-unit:
-	cd dv && python3 -m pytest -n $(NPROC) -q -rxXs tests/unit
+	$(PYTEST) tests/unit
 
 test-top:
-	cd dv && python3 -m pytest -n $(NPROC) -q -rxXs tests/top
+	$(PYTEST) tests/top
 
 COVERAGE_DIR = $(BUILD)/coverage
 
@@ -63,7 +67,11 @@ synth-unit:
 formal:
 	python3 formal/run_formal.py --build $(BUILD)/formal
 
-PNR_UNITS ?= slv_dispatch slv_timing slv_host slv_output slv_chan_store slv_ingest
+# units under 40,000 cells whole, the lane and the statistics unit by the
+# sub-units that hold their deepest paths
+PNR_UNITS ?= slv_dispatch slv_timing slv_host slv_chan_store slv_ingest slv_output \
+  slv_kbest_root slv_ped_sort slv_kbest_compl slv_soft_gain slv_lane_quality \
+  slv_stats_acc slv_stats_form slv_stats_page
 PNR_DIR ?= $(BUILD)/pnr
 
 .PHONY: pnr

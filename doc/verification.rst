@@ -246,6 +246,11 @@ build name, for instance a snapshot of one commit.
      - one record each for a missing TLAST, an early TLAST, a new index (the
        cycle it is offered), an index out of sequence, a late channel packet
        and a skipped slot, with their fields and stamps
+   * - ``event_log_records_in_one_cycle``
+     - three slot strobes in the middle of a symbol, giving one record, then
+       two and three records of one cycle (late input, skipped slot, and a
+       last beat held until the third strobe), in kind order with their
+       stamps, and the event counters
    * - ``event_log_reset_mid_traffic``
      - reset during a symbol with records in the log, a read of EVLOG_DATA3
        completing on the ready edge, the event registers back to their reset
@@ -336,15 +341,38 @@ Each cover point is reached by the named test and reported in its output.
   with a full log, and a loss in the cycle of a clear of bit 8
   (``event_log_read_meets_arrival``)
 - reset with records in the event log (``event_log_reset_mid_traffic``)
+- every record kind entering the log (``event_log_other_kinds``,
+  ``late_output_long_stall``, ``late_input_after_deadline``)
+- two and three records entering the log in one cycle
+  (``event_log_records_in_one_cycle``)
+- full event log (``event_log_overflow_and_drain``)
 - page placed while the front page is unread, replaced waiting page, and
   a release and a read in the placement cycle (``stats_unread_pages_overrun``)
 - statistics records of one allocation 8 cycles apart from the three lanes
   (``stats_three_lanes_forwarding``)
+- statistics records accumulated in the set of each slot parity
+  (``stats_two_slots_noise``)
+- statistics record with a fully reversed permutation
+  (``stats_reversed_columns``)
+- page published (``stats_known_channels_sinr``)
 - reset with partial statistics sums (``stats_reset_mid_slot``)
 - last records of a slot accepted in the drain while the next slot's
   records arrive (``stats_back_to_back_slots``)
 - erased tiles and an allocation without tiles on a statistics page
   (``stats_layers_and_erasures``)
+
+Each point is a cover property of ``rtl/checkers/slv_cover_chk.sv``, with
+two exceptions. The late-output boundary and the allocation without tiles on
+a page are asserted by their tests only, because the due cycle of a beat and
+the page contents are not visible at the unit boundaries. Forwarding between
+two records of one statistics entry is not a point of this list. It cannot
+occur in the full design, because the dispatcher issues tiles at least 8
+cycles apart and the updates of a record take 4 cycles, so the statistics
+unit test covers it.
+
+The cover properties of the event log and the statistics unit and the test
+``event_log_records_in_one_cycle`` were added after the last coverage run and
+have not been run yet.
 
 Coverage
 --------
@@ -366,11 +394,11 @@ Results
 
 The whole suite was run with ``make ci`` from a clean clone with coverage on,
 before the test list was ordered unit tests first. The tests gave 126 passed
-and 3 expected failures (the soft-accuracy tests below) in 47 minutes on 8
-workers, of which the top-level build took 23 minutes. ``make coverage`` on
+and 3 expected failures (the soft-accuracy tests below). ``make coverage`` on
 that run gave 99.7% of lines and 99.9% of branches with every cover point
 reached, after the two RAM wrappers were added to the exclusions. The proofs
-of ``make formal`` passed in 4 minutes.
+of ``make formal`` passed. The stage times are given under Continuous
+integration.
 
 The earlier run below is kept for its figures.
 
@@ -428,7 +456,7 @@ is not reached.
 Mutants
 -------
 
-``dv/mutants/mutants.csv`` lists 31 deliberate test bugs: one-line faults in
+``dv/mutants/mutants.csv`` lists 38 deliberate test bugs: one-line faults in
 the RTL, drawn with ``shuf`` by ``dv/mutants/draw_mutants.py`` from the
 units' sources (three per unit in the first draw, half in control logic),
 each with its old text, new text and the unit test that must catch it.
@@ -441,7 +469,7 @@ survived, three (rows 22 to 24) only survived because the soft-output test
 took its sources from a fixed path instead of the mutant's copy, and were
 killed once that was corrected, row 22 by the new ``soft_zero_gain`` test.
 Row 16 was killed by the new ``reset_clears_outputs`` QR test. Rows 10 and 19
-are waived as equivalent in use, with their reasons in the table.
+were waived as equivalent in use.
 
 In the ``make ci`` run from a clean clone, 25 rows were killed, rows 10 and 19
 survived as waived, and rows 25 to 27 of the lane no longer matched their
@@ -449,9 +477,26 @@ lines after the lane gained its statistics output. Rows 25 and 27 were moved
 to their new lines. Row 26 left the table, because the Z read it changed is
 now a case on the vector number and its line is gone. A second draw (seed name
 ``mutant_draw_after_lane_refit``) added row 31 in the statistics unit and row
-32 in the lane, so the table holds 31 rows, 16 of control logic and 15 of the
-datapath. Rows 25, 27, 31 and 32 were then run alone and all four were
-killed. The event log has no row yet.
+32 in the lane, so the table then held 31 rows, 16 of control logic and 15 of
+the datapath. Rows 25, 27, 31 and 32 were then run alone and all four were
+killed.
+
+A third draw (seed name ``mutant_draw_event_log``) took only the lines of the
+event log, selected with the draw's ``--line-pattern`` option: every line of
+``slv_host_evlog.v`` and the event lines of the host interface, the ingest,
+the output port and the timing controller, two per unit where a unit has both
+kinds. It added rows 33 to 39, each with its unit's test, so the table holds
+38 rows, 20 of control logic and 18 of the datapath. Rows 33 to 39 were run
+alone. Six were killed, rows 33 and 38 by the bound checkers of the host
+interface and the output unit. Row 35 survived and is waived as equivalent
+in use, with its reason in the table.
+
+Row 10 was then killed by the channel-store test ``idle_bus_values_ignored``,
+which drives random TDATA, TUSER and TLAST in every cycle with TVALID low, with
+the start-of-packet bit set in half of them. The fault loads the row hold
+register from such an idle cycle between rows 0 and 1. Its waiver was removed
+after the row was run alone, so rows 19 and 35 are the two waivers that
+``run_mutants.py`` accepts.
 
 Formal proofs
 -------------
@@ -560,3 +605,105 @@ The same properties are written as concurrent assertions at full size in
 top-level simulation. The faults that make each of them fail, in a testbench
 of the two units run by ``python3 formal/run_flow_faults.py``, are listed in
 Output unit, section Formal proofs.
+
+Continuous integration
+----------------------
+
+CI runs ``.ci/run`` in a fresh clone. It installs the packages of
+``dv/requirements.txt`` and ccache, checks the tools with ``make
+tools-check`` and runs ``make ci``, which runs lint, the tests with coverage
+(``make test-coverage``), the structural check (``make elab``), the proofs,
+the mutants and the coverage report, in that order. Every stage takes its
+parallelism from the cores that the process may run on, as ``nproc`` and
+``os.sched_getaffinity`` count them, so the same commands serve a 2-core and
+an 8-core machine.
+
+The tests run in one pytest session with one worker per core. The session
+starts the top-level build in the background when it includes
+``tests/top``, so that the top level compiles while the unit tests run. Every
+top-level test waits on the build's lock and then runs on the shared build in
+``$(BUILD)/sim/top``, which is rebuilt only when a source or a build option
+changes. Workers take one test at a time, in the order of ``LONGEST_FIRST`` in
+``dv/conftest.py``. That list holds the longest tests, longest first. The
+session's summary gives the time of the top-level build.
+
+Every Verilator build compiles the code that Verilator marks as hot at -O1
+instead of its default -Os. Cold code stays at -O0 and the runtime library at
+-Os. The lane's evaluation functions reach 14,000 to 19,000 lines each, and
+one of them took 199 s of processor time at -Os against 35 s at -O1. The
+simulations run slower at -O1, by about 20% in the output unit test and 30% in
+the QR unit test (means of three runs each), which costs far less than the
+compile time saved on the lane and the top level.
+
+Builds go through ccache when it is installed, with the cache in
+``$(BUILD)/ccache``. The mutants run one row per core, each build with two
+compile jobs. They start one row of each unit before the second row of any
+unit, the longest units first, so the later rows of a unit take most of their
+objects from the cache. The cover task of the proofs runs beside the lemma
+proof, and the property proofs start once the lemmas have passed.
+
+The stages were measured on the shared 8-core machine, each restricted to
+the cores given with ``taskset`` while other jobs were running. The tests
+were measured in three parts. The unit tests and the top-level build ran at
+the same time on two cores each, and the top-level tests followed on the
+finished build.
+
+.. list-table:: Stage times
+   :header-rows: 1
+   :widths: 34 10 14 14 14
+
+   * - Stage (make target)
+     - Cores
+     - Load average
+     - Wall time
+     - Processor time
+   * - ``lint``
+     - 2
+     - 40
+     - 157 s
+     - 28 s
+   * - ``test-coverage``, unit tests
+     - 2
+     - 26 to 3
+     - 26 min 8 s
+     - 28 min 29 s
+   * - ``test-coverage``, top-level build
+     - 2
+     - 26 to 7
+     - 27 min 0 s
+     - 20 min 14 s
+   * - ``test-coverage``, top-level tests
+     - 4
+     - 5 to 7
+     - 11 min 17 s
+     - 42 min 3 s
+   * - ``elab``
+     - 2
+     - 40
+     - 10 s
+     - 2 s
+   * - ``formal``
+     - 2
+     - 30
+     - 174 s
+     - 250 s
+   * - ``mutants``
+     - 4
+     - 7 to 11
+     - 6 min 26 s
+     - 23 min 9 s
+   * - ``coverage``
+     - 1
+     - 10
+     - 6 s
+     - 5 s
+
+The three parts of ``test-coverage`` take 91 minutes of processor time, so
+the stage takes about 48 minutes on 2 cores. On 8 cores it is bound by the
+top-level build followed by ``exact_latency_random_tiles`` (480 s), about 15
+minutes. ``make ci`` as a whole is then expected to take about 70 minutes on
+2 cores and about 25 minutes on 8. These two figures are estimates from the
+table and were not measured as whole runs. The coverage report of the
+measured runs gave 99.7% of lines and 99.9% of branches with every cover point
+reached, and the mutants gave 29 killed and rows 10 and 19 surviving as
+waived.

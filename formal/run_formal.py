@@ -3,12 +3,12 @@
 
 import argparse
 import os
-import resource
 import re
 import signal
 import subprocess
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[1]
@@ -65,31 +65,39 @@ def run_proof(config, build, task, timeout):
     workdir = build / task
     command = ["sby", "-f", "-d", str(workdir), str(config), task]
     started = time.monotonic()
-    cpu_before = resource.getrusage(resource.RUSAGE_CHILDREN)
     with open(build / f"{task}.log", "w") as log:
         process = subprocess.Popen(command, cwd=build, stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True)
-        try:
-            returncode = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
+        returncode, cpu = wait_with_usage(process, timeout)
+        if returncode is None:
             os.killpg(process.pid, signal.SIGTERM)
-            try:
-                process.wait(timeout=30)
-            except subprocess.TimeoutExpired:
+            returncode, cpu = wait_with_usage(process, 30)
+            if returncode is None:
                 os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-            return "TIMEOUT", time.monotonic() - started, cpu_seconds(cpu_before)
+                returncode, cpu = wait_with_usage(process, 30)
+            return "TIMEOUT", time.monotonic() - started, cpu
     elapsed = time.monotonic() - started
     status_file = workdir / "status"
     status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
     if returncode != 0 and status == "PASS":
         status = "ERROR"
-    return status, elapsed, cpu_seconds(cpu_before)
+    return status, elapsed, cpu
 
 
-def cpu_seconds(before):
-    after = resource.getrusage(resource.RUSAGE_CHILDREN)
-    return after.ru_utime + after.ru_stime - before.ru_utime - before.ru_stime
+def wait_with_usage(process, timeout):
+    """Exit code and processor seconds of one proof with its solvers, or None past the time limit.
+
+    Proofs run side by side, so the time is read from this child alone rather than from all children.
+    """
+    deadline = time.monotonic() + timeout
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode, usage.ru_utime + usage.ru_stime
+        if time.monotonic() > deadline:
+            return None, 0.0
+        time.sleep(0.2)
 
 
 def main():
@@ -97,6 +105,7 @@ def main():
     parser.add_argument("--build", default=str(REPO / "build" / "formal"))
     parser.add_argument("--rtl", default=str(REPO / "rtl"), help="rtl folder to prove, for copies with faults")
     parser.add_argument("--timeout", type=int, default=300, help="seconds per proof")
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)), help="proofs run at once")
     parser.add_argument("proofs", nargs="*", default=PROOFS)
     args = parser.parse_args()
     if "lemmas" not in args.proofs:
@@ -106,16 +115,26 @@ def main():
     build.mkdir(parents=True, exist_ok=True)
     config, text = local_config(Path(args.rtl).resolve(), build)
 
+    # the cover task takes longest, so it starts beside the lemmas; it counts only
+    # once they pass, as the property proofs, which start after them
+    results = {}
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        first = {task: pool.submit(run_proof, config, build, task, args.timeout)
+                 for task in args.proofs if task in ("lemmas", "cover")}
+        results["lemmas"] = first["lemmas"].result()
+        lemmas_ok = results["lemmas"][0] == "PASS"
+        rest = {task: pool.submit(run_proof, config, build, task, args.timeout)
+                for task in args.proofs if task not in first and lemmas_ok}
+        for task, future in list(first.items()) + list(rest.items()):
+            results[task] = future.result()
+
     failed = 0
-    lemmas_ok = True
     for task in args.proofs:
         mode, depth, engine = task_options(text, task)
         if task != "lemmas" and not lemmas_ok:
             status, elapsed, cpu = "SKIPPED", 0.0, 0.0
         else:
-            status, elapsed, cpu = run_proof(config, build, task, args.timeout)
-        if task == "lemmas" and status != "PASS":
-            lemmas_ok = False
+            status, elapsed, cpu = results[task]
         if status != "PASS":
             failed += 1
         print(f"{task:<8} {describe(mode, depth, engine):<34} {engine:<17} {status:<8} "

@@ -18,6 +18,10 @@ from pathlib import Path
 REPO = Path(__file__).resolve().parents[2]
 WALL_LIMIT_S = 900
 MAX_WAIVED = 2
+BUILD_JOBS = 2
+
+# units whose builds take longest, in that order
+LONGEST_UNITS = ["lane", "kbest", "chan_store", "ingest"]
 
 
 def active_units(path):
@@ -42,6 +46,20 @@ def apply(row, rtl_copy):
     return True
 
 
+def start_order(rows):
+    """One row of every unit first, the longest units first in each round.
+
+    The later rows of a unit then find the compiler cache filled by the first.
+    """
+    rounds = {}
+    keyed = []
+    for row in rows:
+        rounds[row["unit"]] = rounds.get(row["unit"], -1) + 1
+        weight = LONGEST_UNITS.index(row["unit"]) if row["unit"] in LONGEST_UNITS else len(LONGEST_UNITS)
+        keyed.append(((rounds[row["unit"]], weight), row))
+    return [row for _, row in sorted(keyed, key=lambda pair: pair[0])]
+
+
 def run_one(row, build):
     work = build / f"mutant_{int(row['id']):03d}"
     shutil.rmtree(work, ignore_errors=True)
@@ -49,7 +67,8 @@ def run_one(row, build):
     shutil.copytree(REPO / "rtl", rtl_copy)
     if not apply(row, rtl_copy):
         return row, "stale", "line no longer matches the table"
-    env = dict(os.environ, SLV_RTL_DIR=str(rtl_copy), SLV_BUILD_DIR=str(work / "build"))
+    env = dict(os.environ, SLV_RTL_DIR=str(rtl_copy), SLV_BUILD_DIR=str(work / "build"),
+               SLV_BUILD_JOBS=str(BUILD_JOBS))
     try:
         result = subprocess.run(
             [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]],
@@ -83,8 +102,11 @@ def main():
     build = Path(args.build)
     build.mkdir(parents=True, exist_ok=True)
 
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        results = list(pool.map(lambda r: run_one(r, build), selected))
+    # one row per core, each build with two compile jobs, so that the simulations,
+    # which run on one core, fill the cores between builds
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        results = list(pool.map(lambda r: run_one(r, build), start_order(selected)))
+    results.sort(key=lambda result: selected.index(result[0]))
 
     failures = 0
     waived = 0

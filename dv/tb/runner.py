@@ -3,14 +3,8 @@ import hashlib
 import os
 from pathlib import Path
 
-import cocotb_tools.runner
-from cocotb_tools.runner import get_runner
-
 from common import slv_runner
-
-# the top build runs while the other workers wait on its lock, so give it every core
-cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = os.cpu_count() or 1
-
+from common.verilator_build import CXX_OPTIMIZATION, SlvVerilator
 
 
 def top_sources():
@@ -36,6 +30,10 @@ def include_dir():
     return Path(os.environ.get("SLV_TOP_INCLUDE", slv_runner.RTL / "include"))
 
 
+def top_build_name():
+    return os.environ.get("SLV_TOP_BUILD", "top")
+
+
 def build_top(name="top"):
     """Build slv_top once per source state; parallel workers wait on a lock and share it."""
     sources = top_sources()
@@ -49,11 +47,12 @@ def build_top(name="top"):
         args += ["--coverage-line", "--coverage-user"]
     includes = sorted(include_dir().glob("*.vh"))
     stamp = build_dir / "sources.sha256"
-    digest = _digest(list(sources) + includes, args)
+    options = [f"{variable}={value}" for variable, value in CXX_OPTIMIZATION.items()]
+    digest = _digest(list(sources) + includes, args + options)
     with open(build_dir / "build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         if not stamp.exists() or stamp.read_text() != digest:
-            runner = get_runner("verilator")
+            runner = SlvVerilator()
             runner.build(sources=sources, includes=[include_dir()], hdl_toplevel="slv_top",
                          build_args=args, build_dir=build_dir, timescale=("1ns", "1ps"), always=True)
             stamp.write_text(digest)
@@ -62,7 +61,7 @@ def build_top(name="top"):
 
 def run_top(test_module, module_dir, testcase, seed, extra_env=None, build_name=None):
     """Run one cocotb test of `test_module` against the shared build of the top (SLV_TOP_BUILD names it)."""
-    build_name = build_name or os.environ.get("SLV_TOP_BUILD", "top")
+    build_name = build_name or top_build_name()
     build_dir = build_top(build_name)
     test_dir = build_dir / "runs" / f"{test_module}.{testcase}"
     test_dir.mkdir(parents=True, exist_ok=True)
@@ -72,7 +71,7 @@ def run_top(test_module, module_dir, testcase, seed, extra_env=None, build_name=
     env.update(extra_env or {})
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
     plusargs += slv_runner.coverage_plusargs(f"{build_name}.{test_module}.{testcase}", slv_runner.coverage_on())
-    runner = get_runner("verilator")
+    runner = SlvVerilator()
     results = runner.test(test_module=test_module, hdl_toplevel="slv_top", hdl_toplevel_lang="verilog",
                           build_dir=build_dir, test_dir=test_dir, seed=seed, testcase=testcase,
                           plusargs=plusargs, extra_env=env)
