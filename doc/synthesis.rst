@@ -452,9 +452,10 @@ Slacks are in ps. All fourteen units were measured by one call of
 ``make pnr NUM_CORES=2`` with ``PNR_UNITS`` set to the units of the tables.
 Commits were made while it ran, so the sources range from commit
 ``76fe9fe`` to ``742124c``, and the commit of each unit is given in
-``tools/logs/pnr.txt``. ``slv_lane_quality`` was measured with uncommitted
-changes to ``rtl/lane/slv_lane_quality.v`` and must be measured again once
-they are committed.
+``tools/logs/pnr.txt``. ``slv_lane_quality`` was first measured with
+uncommitted changes to ``rtl/lane/slv_lane_quality.v``. It was laid out again
+alone by ``make pnr PNR_UNITS=slv_lane_quality`` at the commit that holds
+them, with the same figures.
 
 .. list-table:: Size after routing
    :header-rows: 1
