@@ -206,6 +206,8 @@ module slv_output_port #(
       out_port_pend_q <= 1'b0;
       out_port_valid_q <= 1'b0;
       out_port_skid_valid_q <= 1'b0;
+      m_llr_tlast <= 1'b0;
+      m_llr_tkeep <= {SLV_KEEP_W{1'b0}};
     end else begin
       out_port_pend_q <= out_port_re;
       if (out_port_free) begin
@@ -213,6 +215,9 @@ module slv_output_port #(
         out_port_skid_valid_q <= out_port_skid_valid_q & out_port_pend_q;
       end else if (out_port_pend_q) begin
         out_port_skid_valid_q <= 1'b1;
+      end
+      if (out_port_free && (out_port_skid_valid_q || out_port_pend_q)) begin
+        {m_llr_tlast, m_llr_tkeep} <= out_port_load_meta[SLV_LLR_USER_W+:SLV_KEEP_W+1];
       end
     end
   end
@@ -223,7 +228,8 @@ module slv_output_port #(
     end
     if (out_port_free && (out_port_skid_valid_q || out_port_pend_q)) begin
       m_llr_tdata <= out_port_load_data;
-      {out_port_check_q, out_port_end_q, m_llr_tlast, m_llr_tkeep, m_llr_tuser} <= out_port_load_meta;
+      {out_port_check_q, out_port_end_q} <= out_port_load_meta[META_W-1:SLV_LLR_USER_W+SLV_KEEP_W+1];
+      m_llr_tuser <= out_port_load_meta[SLV_LLR_USER_W-1:0];
     end
     if (out_port_pend_q && (out_port_skid_valid_q || !out_port_free)) begin
       out_port_skid_data_q <= out_port_rdata;
