@@ -74,7 +74,12 @@ PNR_UNITS ?= slv_dispatch slv_timing slv_host slv_chan_store slv_ingest slv_outp
   slv_stats_acc slv_stats_form slv_stats_page
 PNR_DIR ?= $(BUILD)/pnr
 
-.PHONY: pnr
+.PHONY: pnr gatesim
+
+# four-state runs of the RTL and of the netlist of make synth, each from X
+gatesim:
+	$(GATESIM_RTL_CMD)
+	$(GATESIM_CMD)
 
 pnr:
 	status=0; for unit in $(PNR_UNITS); do \

@@ -1,0 +1,92 @@
+import time
+
+import cocotb
+
+from model import spec_constants as spec
+from model.top_model import Allocation
+from tb import SlvEnv
+from tb.scoreboard import Scoreboard
+from tb.sequences import send_channels, send_symbol
+from tb.stimulus import Scenario
+
+SEED_GATE_TILES = 9101
+SEED_GATE_SHORT = 9102
+
+# two PRBs give each lane two tiles; every layer and the widest constellation
+GATE_ALLOC = Allocation(0x0B01, 0, 2, layers=4, mod=spec.SLV_MOD_QAM256, scale=16)
+GATE_TILES = 2 * spec.SLV_TILES_PER_PRB
+PROGRESS_CYCLES = 100
+
+# one PRB, one tile per lane, in a symbol that ends with TLAST after that PRB
+SHORT_ALLOC = Allocation(0x0B02, 0, 1, layers=4, mod=spec.SLV_MOD_QAM256, scale=16)
+SHORT_BEATS = spec.SLV_SC_PER_PRB
+SHORT_QUIET_CYCLES = spec.TILE_LATENCY + 32
+
+
+async def log_progress(env):
+    """Log the simulated cycle and the wall time, so that the speed of a netlist run can be read off."""
+    start = time.monotonic()
+    cycle = 0
+    while True:
+        cycle += PROGRESS_CYCLES
+        await env.clock.wait_cycle(cycle)
+        elapsed = time.monotonic() - start
+        cocotb.log.info("measured: cycle %d after %.0f s, %.1f cycles/s", cycle, elapsed, cycle / elapsed)
+
+
+@cocotb.test()
+async def one_allocation_one_symbol(dut):
+    env = SlvEnv(dut)
+    await env.start()
+    cocotb.start_soon(log_progress(env))
+    scenario = Scenario(SEED_GATE_TILES)
+    allocs = [GATE_ALLOC]
+
+    await env.apb.program_slot(allocs)
+    send_channels(env, scenario, allocs, slot=0)
+    await env.ch.wait_idle(40000)
+    env.timer.schedule(env.clock.cycle() + 10, slot=True)
+    await env.timer.wait_strobe()
+    send_symbol(env, scenario, allocs, 0, 0)
+    await env.re.wait_idle(20000)
+    await env.wait_llr_idle()
+
+    env.log_summary()
+    counters = await env.apb.read_counters()
+    board = Scoreboard(env, llr_values=True)
+    comparison = board.check(check_timing=True, counters=counters)
+    cocotb.log.info("measured: %d tiles predicted, %d LLR beats taken, latencies %s", len(board.model.tiles),
+                    len(env.sink.beats), sorted(set(comparison.latencies)))
+    assert not board.model.llr_agnostic
+    assert len(board.model.tiles) == GATE_TILES
+    assert not any(tile.erase for tile in board.model.tiles)
+    assert len(env.sink.beats) >= GATE_TILES
+
+
+@cocotb.test()
+async def one_prb_short_symbol(dut):
+    env = SlvEnv(dut)
+    await env.start()
+    cocotb.start_soon(log_progress(env))
+    scenario = Scenario(SEED_GATE_SHORT)
+    allocs = [SHORT_ALLOC]
+
+    await env.apb.program_slot(allocs)
+    send_channels(env, scenario, allocs, slot=0)
+    await env.ch.wait_idle(4000)
+    env.timer.schedule(env.clock.cycle() + 10, slot=True)
+    await env.timer.wait_strobe()
+    send_symbol(env, scenario, allocs, 0, 0, length=SHORT_BEATS, tlast_at=SHORT_BEATS - 1)
+    await env.re.wait_idle(4000)
+    await env.wait_llr_idle(quiet_cycles=SHORT_QUIET_CYCLES, timeout_cycles=4000)
+
+    env.log_summary()
+    counters = await env.apb.read_counters()
+    board = Scoreboard(env, llr_values=True)
+    comparison = board.check(check_timing=True, counters=counters)
+    cocotb.log.info("measured: %d tiles predicted, %d LLR beats taken, latencies %s, counters %s",
+                    len(board.model.tiles), len(env.sink.beats), sorted(set(comparison.latencies)), counters)
+    assert not board.model.llr_agnostic
+    assert len(board.model.tiles) == spec.SLV_TILES_PER_PRB
+    assert not any(tile.erase for tile in board.model.tiles)
+    assert board.model.counters["EARLY_END"] == 1
