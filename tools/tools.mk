@@ -29,3 +29,10 @@ PNR_CMD = tools/pnr.sh $(1) $(PNR_DIR)/$(1) $(NUM_CORES) $(SYNTH_MEMORY_BITS) $(
 
 # team tools that CI needs on the path
 TEAM_TOOLS_CI = gatesyn
+
+# four-state simulation: the netlist of make synth and the RTL, each started from
+# X with the reset check and run through one top-level test, into GATESIM_DIR
+GATESIM_DIR ?= $(BUILD)/gatesim
+GATESIM_THREADS ?= 2
+GATESIM_CMD = tools/gatesim.sh $(SYNTH_DIR)/slv_top.v $(GATESIM_DIR)/netlist $(GATESIM_THREADS) reset short
+GATESIM_RTL_CMD = tools/gatesim.sh rtl $(GATESIM_DIR)/rtl $(GATESIM_THREADS)
