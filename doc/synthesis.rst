@@ -178,12 +178,18 @@ in the output unit.
      - +245
      - 914
    * - ``slv_top``
-     - 1,874,773
-     - 362,858
-     - 298,529
-     - +75
-     - -891
+     - 2,291,693
+     - 414,322
+     - 353,949
+     - +64
+     - -595
      - not run
+
+The ``slv_top`` row is from ``make synth`` at commit eae4b94, which holds the
+detection order of the QR engine. Later commits changed the lane's context
+queue and reset two output registers, and were not synthesized in full again.
+Before the detection order, at commit bae3609, ``slv_top`` had 2,056,684 cells
+and +39 ps.
 
 .. list-table:: Latest path of the layout estimate
    :header-rows: 1
@@ -233,17 +239,19 @@ in the output unit.
      - ``g_lane[1].u_lane.out_lane_slot_q[0][213]``
      - 22
    * - ``slv_top``
-     - ``g_lane[2].u_lane.u_qr.qr_ctrl_q[15]``
-     - ``g_lane[2].u_lane.u_qr.qr_im_q[546]``
-     - 56
+     - ``g_lane[0].u_lane.u_qr.u_sort.sort_mod_s0[0]``
+     - ``g_lane[0].u_lane.u_qr.u_sort.sort_y_s1[271]``
+     - 34
 
 Open timing misses
 ------------------
 
 No unit misses 2.713 ns at the slow corner by the layout estimate, so no
-timing case is open. The shortest margin is that of ``slv_lane``, whose
-build for speed reaches 1,906 ps. There the limit is the column norm stage
-of the QR sorter (``u_qr.u_sort.sort_power_s1`` to ``sort_norm_s2``).
+timing case is open. The shortest margin is that of the lane. Before the
+detection order, its build for speed reached 1,906 ps, limited by the
+column norm stage of the QR sorter. With the detection order, ``slv_qr``
+built for speed reaches 1,960 ps, limited by the comparisons within a triple
+of the order pipeline (``slv_qr_order``).
 
 The rotation step of the QR engine is the latest path of ``slv_qr``,
 ``slv_lane`` and ``slv_top``. It starts at the row control register
@@ -769,5 +777,5 @@ Placement and routing have not been run on ``slv_qr``, ``slv_qr_sort``,
 ``slv_qr_order`` or ``slv_cordic_pair``, so the QR rotation, which is the
 latest path of the lane and of the top by the synthesis estimate, has no
 layout figure. The lane and the statistics unit have not been laid out
-whole, nor has ``slv_top``. Simulation of the netlists has not been run. The
-synthesis figures of the other units are estimates of synthesis alone.
+whole, nor has ``slv_top``. The synthesis figures of the other units are
+estimates of synthesis alone.
