@@ -105,21 +105,16 @@ async def soft_accuracy_256qam(dut):
 
 
 
-@bench.known_issue(
-    "BER ratio at 15 dB is 1.603 (101 against 63 errors) against ML, float K-best at K=10 gives 1.683")
 def test_soft_accuracy_16qam():
     run_top("test_accept_soft", Path(__file__).parent, "soft_accuracy_16qam", SEED_SOFT_16QAM)
 
 
-@bench.known_issue(
-    "BER ratio at 22 dB is 1.456 (131 against 90 errors) against the float K-best at K=64, "
-    "float K-best at K=10 gives 1.411")
 def test_soft_accuracy_64qam():
     run_top("test_accept_soft", Path(__file__).parent, "soft_accuracy_64qam", SEED_SOFT_64QAM)
 
 
 @bench.known_issue(
-    "BER ratio at 28 dB is 2.087 (359 against 172 errors) against the float K-best at K=64, "
-    "float K-best at K=10 gives 2.110")
+    "BER ratio at 28 dB is 1.698 (292 against 172 errors) against the float K-best at K=64, "
+    "the floating-point search with the same detection order gives 1.45")
 def test_soft_accuracy_256qam():
     run_top("test_accept_soft", Path(__file__).parent, "soft_accuracy_256qam", SEED_SOFT_256QAM)
