@@ -178,18 +178,17 @@ in the output unit.
      - +245
      - 914
    * - ``slv_top``
-     - 2,291,693
-     - 414,322
-     - 353,949
-     - +64
-     - -595
+     - 2,306,330
+     - 414,263
+     - 355,019
+     - +95
+     - -596
      - not run
 
-The ``slv_top`` row is from ``make synth`` at commit eae4b94, which holds the
-detection order of the QR engine. Later commits changed the lane's context
-queue and reset two output registers, and were not synthesized in full again.
-Before the detection order, at commit bae3609, ``slv_top`` had 2,056,684 cells
-and +39 ps.
+The ``slv_top`` row is from ``make synth`` at commit 62cef9c, the last change
+of the RTL. At commit eae4b94, the first with the detection order, it had
+2,291,693 cells and +64 ps, and before the detection order, at commit bae3609,
+2,056,684 cells and +39 ps.
 
 .. list-table:: Latest path of the layout estimate
    :header-rows: 1
@@ -239,9 +238,9 @@ and +39 ps.
      - ``g_lane[1].u_lane.out_lane_slot_q[0][213]``
      - 22
    * - ``slv_top``
-     - ``g_lane[0].u_lane.u_qr.u_sort.sort_mod_s0[0]``
-     - ``g_lane[0].u_lane.u_qr.u_sort.sort_y_s1[271]``
-     - 34
+     - ``g_lane[1].u_lane.u_qr.qr_ctrl_q[15]``
+     - ``g_lane[1].u_lane.u_qr.qr_im_q[774]``
+     - 51
 
 Open timing misses
 ------------------
