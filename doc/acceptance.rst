@@ -140,15 +140,13 @@ Each test prints its measured figures in lines of the form
 Results
 -------
 
-The figures below were measured on the design at commits ``ba00ab0`` and
-``f75cab4``, built with the options of ``dv/tb/runner.py``, with the tests' own
-seeds, and were the same on both. Two tests then stopped at time 0 on a bound
-checker under their own simulator seed, and their figures were taken with an
-alternate simulator seed, which changes only the random initial state. The
-checkers have since been made to arm at the first reset, and the full suite
-passes under the tests' own seeds. Wall times were taken on a
-shared, heavily loaded 8-core machine. Through pytest, the minimum-noise and
-py3gpp tests took 27 minutes including the 14-minute build of the top.
+The figures below were measured at commit 23b11cb (the RTL of the detection
+order, the last RTL change), built with the options of ``dv/tb/runner.py``
+and coverage on, with the tests' own seeds, by ``make test`` through
+``.ci/run`` and a second run of the acceptance tests on the same build that
+printed their figures. The tight-deadline cut and the soft-accuracy marks of
+that second run are those of the next commit. Wall times were taken on a
+shared, loaded 8-core machine.
 
 .. list-table:: Throughput and latency
    :header-rows: 1
@@ -158,15 +156,15 @@ py3gpp tests took 27 minutes including the 14-minute build of the top.
      - Target
      - Result
    * - full band, first RE to last LLR beat
-     - 11,091 cycles
+     - 11,096 cycles
      - at most 11,200
      - pass
    * - full band, tiles and latency of every tile
-     - 819 tiles, 192 cycles each
+     - 819 tiles, 197 cycles each
      - ``SLV_TILE_LAT``
      - pass
    * - four symbols with an 80%-ready sink, smallest deadline margin
-     - 94 cycles
+     - 92 cycles
      - at least 0
      - pass
    * - tiles in the latency run
@@ -174,11 +172,11 @@ py3gpp tests took 27 minutes including the 14-minute build of the top.
      - at least 10,000
      - pass
    * - latency of those tiles
-     - 192 cycles for all 11,868, every beat in its predicted cycle
-     - ``SLV_TILE_LAT`` = 192, no variation
+     - 197 cycles for all 11,868, every beat in its predicted cycle
+     - ``SLV_TILE_LAT`` = 197, no variation
      - pass
    * - latency run length
-     - 182,482 cycles, 188 s to 925 s wall with the machine's load
+     - 182,487 cycles, 502 s wall on a loaded machine
      -
      -
 
@@ -190,69 +188,72 @@ py3gpp tests took 27 minutes including the 14-minute build of the top.
      - BER design
      - BER reference
      - Ratio
-     - Ratio of float K=10
+     - Ratio of float K=10, norm order
    * - 16-QAM 9 dB
-     - 0.9929
-     - 6.10e-2
+     - 0.9935
+     - 6.03e-2
      - 5.71e-2 (ML)
-     - 1.067
+     - 1.055
      - 1.022
    * - 16-QAM 12 dB
-     - 0.9974
-     - 1.69e-2
+     - 0.9980
+     - 1.64e-2
      - 1.55e-2 (ML)
-     - 1.092
+     - 1.058
      - 1.064
    * - 16-QAM 15 dB
-     - 0.9985
-     - 3.13e-3
+     - 0.9994
+     - 2.26e-3
      - 1.95e-3 (ML)
-     - 1.603
+     - 1.159
      - 1.683
    * - 64-QAM 16 dB
-     - 0.9832
-     - 6.23e-2
+     - 0.9862
+     - 6.12e-2
      - 5.56e-2 (K=64)
-     - 1.120
+     - 1.101
      - 1.099
    * - 64-QAM 19 dB
-     - 0.9961
-     - 1.65e-2
+     - 0.9971
+     - 1.60e-2
      - 1.48e-2 (K=64)
-     - 1.113
+     - 1.080
      - 1.127
    * - 64-QAM 22 dB
-     - 0.9985
-     - 2.71e-3
+     - 0.9994
+     - 1.84e-3
      - 1.86e-3 (K=64)
-     - 1.456
+     - 0.989
      - 1.411
    * - 256-QAM 22 dB
-     - 0.9863
-     - 5.80e-2
+     - 0.9892
+     - 5.70e-2
      - 5.43e-2 (K=64)
-     - 1.068
+     - 1.050
      - 1.033
    * - 256-QAM 25 dB
-     - 0.9902
-     - 2.39e-2
+     - 0.9917
+     - 2.30e-2
      - 1.94e-2 (K=64)
-     - 1.233
+     - 1.188
      - 1.183
    * - 256-QAM 28 dB
-     - 0.9959
-     - 5.57e-3
+     - 0.9973
+     - 4.53e-3
      - 2.67e-3 (K=64)
-     - 2.087
+     - 1.698
      - 2.110
 
 The sign agreement target (99% against ML) is met for 16-QAM at every SNR.
-The BER ratio target of 1.25 is met at the two lower SNRs of every
-modulation and missed at the highest. The float K-best at the design's K=10,
-run on the same vectors with the same list rule, misses it by the same amount,
-so the miss comes from the list size and not from the fixed-point datapath or
-the RTL. Zero LLRs (counted as errors) were at most 0.4% of the LLRs at the
-lowest SNR and below 0.01% at the highest.
+The BER ratio target of 1.25 is met at every SNR of 16-QAM and 64-QAM and at
+the two lower SNRs of 256-QAM, and missed at 256-QAM and 28 dB with 1.698.
+The last column is the floating-point K-best at K=10 with the column norm
+order that the QR engine used before the detection order, on the same
+vectors. The floating-point search with the detection order gives 1.45 at
+256-QAM and 28 dB (QR engine chapter, detection order study), so the rest of
+that miss comes from the fixed-point QR and search at 256-QAM. Zero LLRs
+(counted as errors) were at most 0.4% of the LLRs at the lowest SNR and
+below 0.01% at the highest.
 
 .. list-table:: Other checks
    :header-rows: 1
@@ -337,7 +338,6 @@ Known issues
 
    * - Test
      - Reason
-   * - ``soft_accuracy_16qam``, ``_64qam``, ``_256qam``
-     - BER ratio at the highest SNR is 1.603, 1.456 and 2.087 against 1.25.
-       The float K-best at K=10 gives 1.683, 1.411 and 2.110 on the same
-       vectors.
+   * - ``soft_accuracy_256qam``
+     - BER ratio at 28 dB is 1.698 against 1.25. The floating-point search
+       with the same detection order gives 1.45 on the same vectors.

@@ -94,7 +94,7 @@ subcarrier ``4t+3``, and the tile's beats in the cycles just before it.
    * - Constant (``dv/model/spec_constants.py``)
      - Value
    * - ``TILE_LATENCY``
-     - 192 cycles
+     - 197 cycles
    * - ``PORT_READY_EDGE``
      - 4 rising edges after ``rst_n`` rises
    * - ``SYMBOL_PERIOD``
@@ -370,9 +370,10 @@ occur in the full design, because the dispatcher issues tiles at least 8
 cycles apart and the updates of a record take 4 cycles, so the statistics
 unit test covers it.
 
-The cover properties of the event log and the statistics unit and the test
-``event_log_records_in_one_cycle`` were added after the last coverage run and
-have not been run yet.
+With the cover properties of the event log and the statistics unit, the
+checker holds 63 cover points, and every one was reached in the full suite at
+commit 23b11cb (``make test-coverage`` through ``.ci/run``, then
+``make coverage``).
 
 Coverage
 --------
@@ -416,7 +417,7 @@ whose causes had been fixed (the channel store now drops beats outside a
 packet, and the checkers arm at the first reset), so their marks were
 removed. Every top-level test compared LLR values with the lane model.
 
-The tile latency was 192 cycles on every timed tile of every test. The first
+The tile latency was 197 cycles on every timed tile of every test. The first
 APB, RE and channel transfers after reset complete on the fourth rising edge
 after ``rst_n`` rises. Symbol 0 offered in the cycle after the slot strobe is
 taken three cycles after the strobe, and symbol 13 offered one cycle after
@@ -431,14 +432,16 @@ Known issues
 
    * - Test
      - Issue
-   * - ``soft_accuracy_16qam``, ``_64qam``, ``_256qam``
-     - The raw bit-error rate at the highest SNR of each modulation is above
-       1.25 times the reference's (see the acceptance results). Marked as
-       expected failures with the measured ratio.
+   * - ``soft_accuracy_256qam``
+     - The raw bit-error rate at 28 dB is 1.698 times the reference's,
+       against 1.25 (see the acceptance results). Marked as an expected
+       failure with the measured ratio. The 16-QAM and 64-QAM tests pass
+       since the detection order was built.
 
-The smallest deadline margin of the four-symbol run was 94 cycles in
-``four_symbols_sink_80_percent`` and 96 in ``four_symbols_tight_deadlines``,
-with the same traffic. The cause is not isolated. Both tests pass, because
+Before the detection order, the smallest deadline margin of the four-symbol
+run was 94 cycles in ``four_symbols_sink_80_percent`` and 96 in
+``four_symbols_tight_deadlines``, with the same traffic. The cause is not
+isolated. At the latency of 197 cycles the first test measured 92 cycles. Both tests pass, because
 they compare the log with the model built from their own handshakes.
 
 The statistics model cannot place the records of erased tiles issued after
