@@ -5,7 +5,7 @@ Salavan-MIMO is a soft-output MIMO detector for 5G NR uplink PUSCH on a
 layers of QPSK, 16-QAM, 64-QAM or 256-QAM per resource element with three
 lanes, each running a sorted CORDIC QR decomposition and an on-demand K-best
 search (K=10) with soft output. 8-bit max-log LLRs leave in codeword order
-exactly 192 cycles after the tile that produced them entered. The RTL is
+exactly 197 cycles after the tile that produced them entered. The RTL is
 Verilog-2005 with bound SystemVerilog checkers, for ASAP7 at 368.64 MHz.
 
 ```
@@ -49,8 +49,8 @@ Verilog-2005 with bound SystemVerilog checkers, for ASAP7 at 368.64 MHz.
   late channel estimates and a skipped slot.
 - Channel store in two banks of `fakeram7_256x256` macros with per-tile valid
   bits and an on-chip Newton-Raphson noise reciprocal.
-- Sorted QR with column ordering, K-best with PE-I, PE-II and a streaming PED
-  sorter, completed discarded paths and last-level counter-hypotheses, max-log
+- Sorted CORDIC QR with the V-BLAST detection order computed from the minors
+  of the Gram matrix, K-best with PE-I, PE-II and a streaming PED sorter, completed discarded paths and last-level counter-hypotheses, max-log
   LLRs with relaxed clipping.
 - One fixed latency for every mode and channel, with credit-based issue so
   the lanes never stall.
@@ -73,40 +73,42 @@ the ports and registers in `doc/interface.rst`, the review findings in
 make lint test elab
 ```
 
-`.ci/run` installs the Python packages of `dv/requirements.txt` and runs
-`make ci`: `lint`, the tests with coverage on (`test-coverage`), `elab`,
-`formal`, `mutants` and the coverage report (`coverage`). `make synth` and
-`make pnr` run outside CI.
+`.ci/run` installs the Python packages of `dv/requirements.txt` and ccache and
+runs `make ci`: `lint`, the tests with coverage on (`test-coverage`), `elab`,
+`formal`, `mutants` and the coverage report (`coverage`). `make synth`,
+`make pnr` and `make gatesim` run outside CI.
 
 ## Measured results
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Tile latency, sink always ready | 192 cycles on all 11,868 tiles, no variation | at most 200, fixed | `make test` (`test_accept_latency.py`) |
-| Full band, 273 PRB, 4 layers, 256-QAM | 11,091 cycles from first RE to last LLR | at most 11,200 | `make test` (`test_accept_fullband.py`) |
-| Four symbols, sink ready 80% of cycles | every deadline met, smallest margin 94 cycles | no deadline missed | `make test` (`test_accept_fullband.py`) |
-| 16-QAM sign agreement with exhaustive ML at 9, 12, 15 dB | 0.9929, 0.9974, 0.9985 | at least 0.99 | `make test` (`test_accept_soft.py`) |
-| Raw BER over reference, 16/64/256-QAM, three SNRs each | 1.07, 1.09, 1.60 / 1.12, 1.11, 1.46 / 1.07, 1.23, 2.09 | at most 1.25 | `make test` (`test_accept_soft.py`) |
+| Tile latency, sink always ready | 197 cycles on all 11,868 tiles, no variation | at most 200, fixed | `make test` (`test_accept_latency.py`) |
+| Full band, 273 PRB, 4 layers, 256-QAM | 11,096 cycles from first RE to last LLR | at most 11,200 | `make test` (`test_accept_fullband.py`) |
+| Four symbols, sink ready 80% of cycles | every deadline met, smallest margin 92 cycles | no deadline missed | `make test` (`test_accept_fullband.py`) |
+| 16-QAM sign agreement with exhaustive ML at 9, 12, 15 dB | 0.9935, 0.9980, 0.9994 | at least 0.99 | `make test` (`test_accept_soft.py`) |
+| Raw BER over reference, 16/64/256-QAM, three SNRs each | 1.06, 1.06, 1.16 / 1.10, 1.08, 0.99 / 1.05, 1.19, 1.70 | at most 1.25 | `make test` (`test_accept_soft.py`) |
 | One layer against py3gpp's demodulator | within 1.08 LSB | within quantization | `make test` (`test_accept_py3gpp.py`) |
-| Synthesis of `slv_top`, slow corner, 2.713 ns | 1,874,773 cells, +75 ps by the layout estimate | no negative slack | `make synth` |
-| Line and branch coverage of the RTL over the whole suite | 99.7% of lines, 99.9% of branches, every cover point of `slv_cover_chk.sv` reached | at least 90% each | `make test-coverage`, `make coverage` |
+| Synthesis of `slv_top`, slow corner, 2.713 ns | 2,306,330 cells, +95 ps by the layout estimate | no negative slack | `make synth` |
+| Line and branch coverage of the RTL over the whole suite | 98.8% of lines, 99.2% of branches, all 63 cover points of `slv_cover_chk.sv` reached | at least 90% each, every point | `make test-coverage`, `make coverage` |
 | Proofs of order, exact latency, credit and loss on the dispatcher and output unit | pass, unbounded (k-induction) | pass | `make formal` |
-| Layout of `slv_dispatch`, `slv_timing`, `slv_host`, `slv_chan_store`, `slv_ingest` | every net routed, no router DRC violation, worst setup +234 ps (WC), worst hold +5 ps (BC), each routed netlist equivalent to its RTL | no violation, no negative slack at WC and BC | `make pnr` |
-| Layout of `slv_output` | timing met at both corners and equivalent, but 628 router DRC violations at the register-file macro edges | no DRC violation | `make pnr` |
+| Mutants, 38 one-line faults | 36 killed, 2 waived as equivalent in use | every fault killed or at most 2 waived | `make mutants` |
+| Layout of 14 units and sub-units (table in `doc/synthesis.rst`) | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, each routed netlist equivalent to its RTL | no violation, no negative slack | `make pnr` |
+| Netlist of `slv_top` from X in four states | control outputs known from the release, one top-level test of one PRB passes against the model | both | `make gatesim` |
 
-The units above 40,000 cells have not been laid out, and gate-level
-simulation has not been run. `doc/synthesis.rst` has the per-unit layout
-figures.
+The lane and the statistics unit are laid out by the sub-units that hold
+their deepest paths, and the units under 40,000 cells whole
+(`doc/synthesis.rst`). Figures of `make pnr`, `make synth` and
+`make gatesim` were taken at the commits that `doc/synthesis.rst` and
+`tools/README.rst` name.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| BER ratio above 1.25 at the highest SNR of every modulation (`test_accept_soft.py`, expected failures) | The detection order study (QR engine chapter, `python3 dv/model/ordering_study.py`) finds no order that keeps the CORDIC QR and reaches 1.25. The only option that does on the test's vectors, a pivoted Cholesky in place of the CORDIC QR that the requirements name, still gives 1.35 at 64-QAM 22 dB on a ten-times sample. It is planned and reviewed but not built until that change of architecture is agreed |
+| BER ratio 1.70 at 256-QAM and 28 dB against 1.25 (`test_accept_soft.py`, expected failure) | The V-BLAST detection order brought 16-QAM and 64-QAM within the target. The floating-point search with that order gives 1.45 at this point, and the fixed-point QR at eight CORDIC iterations adds the rest. A real-valued interleaved order (a pivoted Cholesky in place of the CORDIC QR that the requirements name) would reach 1.10 on the test's vectors, but is not built (QR engine chapter, detection order study) |
+| The QR rotation path, the latest path of the lane, has no layout | No sub-unit of the QR engine is under 40,000 cells with registers at its ports (`slv_qr_sort` 106,561, `slv_qr_order` 88,217 cells, `slv_cordic_pair` has none) |
+| The netlist ran only the short top-level test (one PRB, about 520 cycles), on the netlist of commit eae4b94 | The netlist simulates at about 0.7 cycles per second in about 18 GB, so the full-symbol test (3,800 cycles) runs on the RTL only. Later RTL commits changed the lane's context queue and reset TKEEP and TLAST |
 | The quadrature bits of the last level (b1, b3, b5, b7 of 256-QAM) have no counter-hypothesis of their own | Only the in-phase bits of the last level get one. In 400 model vectors of 256-QAM, b1 was at the clip value in 214 |
-| Units above 40,000 cells are not laid out, `slv_output` has 628 router DRC violations at its register-file macros, and no netlist has been simulated | The violations come from signal pins 24 nm from the macro's power pin ends in its LEF, which a routing halo did not clear |
-| The event log and the deadline checks have no mutant row, and the statistics unit has one | The table's rows were drawn before these were built, and a later draw added only one statistics row |
-| Event-log and statistics cover points of the test plan are not cover properties yet | They are reached by the named tests, but the coverage report counts only the properties of `slv_cover_chk.sv` |
-| The test suite runs far past its ten-minute aim, and its time on a two-core machine has not been measured | The top-level Verilator build of about 1.9 million cells takes 20 minutes on its own, and the acceptance tests simulate full symbols |
 | Records of a slot whose statistics set is still being formed are dropped without a count | Reached only when two commits come closer than the drain and formation time (about 2,300 cycles) |
-| The smallest deadline margin of the four-symbol run was 94 cycles in one test and 96 in another with the same traffic | Not isolated. The two tests write different registers before the traffic, which may shift the sink's random ready pattern against it |
+| The CI time on a two-core machine is estimated (about 70 minutes), not measured | The stages were measured separately on a shared machine (`doc/verification.rst`, Continuous integration) |
+| The checkers load the shared arming module with an include rather than through the file lists | Not mended in this release. slang reads the list of checkers only with `--single-unit` because of it |
