@@ -34,51 +34,22 @@ async def log_progress(env):
         cocotb.log.info("measured: cycle %d after %.0f s, %.1f cycles/s", cycle, elapsed, cycle / elapsed)
 
 
-@cocotb.test()
-async def one_allocation_one_symbol(dut):
+async def detect_one_symbol(dut, seed, alloc, channel_wait, re_wait, symbol_args=None, llr_idle_args=None):
+    """Program one allocation, send its channel and symbol 0, and check every LLR beat against the model."""
     env = SlvEnv(dut)
     await env.start()
     cocotb.start_soon(log_progress(env))
-    scenario = Scenario(SEED_GATE_TILES)
-    allocs = [GATE_ALLOC]
+    scenario = Scenario(seed)
+    allocs = [alloc]
 
     await env.apb.program_slot(allocs)
     send_channels(env, scenario, allocs, slot=0)
-    await env.ch.wait_idle(40000)
+    await env.ch.wait_idle(channel_wait)
     env.timer.schedule(env.clock.cycle() + 10, slot=True)
     await env.timer.wait_strobe()
-    send_symbol(env, scenario, allocs, 0, 0)
-    await env.re.wait_idle(20000)
-    await env.wait_llr_idle()
-
-    env.log_summary()
-    counters = await env.apb.read_counters()
-    board = Scoreboard(env, llr_values=True)
-    comparison = board.check(check_timing=True, counters=counters)
-    cocotb.log.info("measured: %d tiles predicted, %d LLR beats taken, latencies %s", len(board.model.tiles),
-                    len(env.sink.beats), sorted(set(comparison.latencies)))
-    assert not board.model.llr_agnostic
-    assert len(board.model.tiles) == GATE_TILES
-    assert not any(tile.erase for tile in board.model.tiles)
-    assert len(env.sink.beats) >= GATE_TILES
-
-
-@cocotb.test()
-async def one_prb_short_symbol(dut):
-    env = SlvEnv(dut)
-    await env.start()
-    cocotb.start_soon(log_progress(env))
-    scenario = Scenario(SEED_GATE_SHORT)
-    allocs = [SHORT_ALLOC]
-
-    await env.apb.program_slot(allocs)
-    send_channels(env, scenario, allocs, slot=0)
-    await env.ch.wait_idle(4000)
-    env.timer.schedule(env.clock.cycle() + 10, slot=True)
-    await env.timer.wait_strobe()
-    send_symbol(env, scenario, allocs, 0, 0, length=SHORT_BEATS, tlast_at=SHORT_BEATS - 1)
-    await env.re.wait_idle(4000)
-    await env.wait_llr_idle(quiet_cycles=SHORT_QUIET_CYCLES, timeout_cycles=4000)
+    send_symbol(env, scenario, allocs, 0, 0, **(symbol_args or {}))
+    await env.re.wait_idle(re_wait)
+    await env.wait_llr_idle(**(llr_idle_args or {}))
 
     env.log_summary()
     counters = await env.apb.read_counters()
@@ -87,6 +58,22 @@ async def one_prb_short_symbol(dut):
     cocotb.log.info("measured: %d tiles predicted, %d LLR beats taken, latencies %s, counters %s",
                     len(board.model.tiles), len(env.sink.beats), sorted(set(comparison.latencies)), counters)
     assert not board.model.llr_agnostic
-    assert len(board.model.tiles) == spec.SLV_TILES_PER_PRB
     assert not any(tile.erase for tile in board.model.tiles)
+    return env, board
+
+
+@cocotb.test()
+async def one_allocation_one_symbol(dut):
+    env, board = await detect_one_symbol(dut, SEED_GATE_TILES, GATE_ALLOC, 40000, 20000)
+    assert len(board.model.tiles) == GATE_TILES
+    assert len(env.sink.beats) >= GATE_TILES
+
+
+@cocotb.test()
+async def one_prb_short_symbol(dut):
+    _, board = await detect_one_symbol(
+        dut, SEED_GATE_SHORT, SHORT_ALLOC, 4000, 4000,
+        symbol_args={"length": SHORT_BEATS, "tlast_at": SHORT_BEATS - 1},
+        llr_idle_args={"quiet_cycles": SHORT_QUIET_CYCLES, "timeout_cycles": 4000})
+    assert len(board.model.tiles) == spec.SLV_TILES_PER_PRB
     assert board.model.counters["EARLY_END"] == 1
