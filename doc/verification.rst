@@ -393,12 +393,17 @@ on.
 Results
 -------
 
-The whole suite was run with ``make ci`` from a clean clone with coverage on,
-before the test list was ordered unit tests first. The tests gave 126 passed
-and 3 expected failures (the soft-accuracy tests below). ``make coverage`` on
-that run gave 99.7% of lines and 99.9% of branches with every cover point
-reached, after the two RAM wrappers were added to the exclusions. The proofs
-of ``make formal`` passed. The stage times are given under Continuous
+The whole suite was run by ``.ci/run`` from a clean clone with an empty home
+folder at commit dc6c835, on the shared 8-core machine. Lint passed, the
+tests with coverage on gave 156 passed and 1 expected failure
+(``soft_accuracy_256qam``, below) in 15 minutes 16 seconds, with the
+top-level build ready after 368 seconds, the structural check passed and the
+6 proofs of ``make formal`` passed. That run reached the mutants after 1,298
+seconds, when the machine's disk filled with other work and the mutant stage
+stopped on a write error. On the same clone, with space freed, the mutants
+were run again with three jobs (36 killed, rows 19 and 35 waived, 393
+seconds) and ``make coverage`` gave 98.8% of lines and 99.2% of branches with
+all 63 cover points reached. The stage times are given under Continuous
 integration.
 
 The earlier run below is kept for its figures.
@@ -705,8 +710,7 @@ The three parts of ``test-coverage`` take 91 minutes of processor time, so
 the stage takes about 48 minutes on 2 cores. On 8 cores it is bound by the
 top-level build followed by ``exact_latency_random_tiles`` (480 s), about 15
 minutes. ``make ci`` as a whole is then expected to take about 70 minutes on
-2 cores and about 25 minutes on 8. These two figures are estimates from the
-table and were not measured as whole runs. The coverage report of the
-measured runs gave 99.7% of lines and 99.9% of branches with every cover point
-reached, and the mutants gave 29 killed and rows 10 and 19 surviving as
-waived.
+2 cores and about 25 minutes on 8. The 2-core figure is an estimate from the
+table and was not measured as a whole run. On 8 cores the run at commit
+dc6c835 (Results) took 1,298 seconds up to the mutants, which take about 400
+seconds more.
