@@ -107,7 +107,7 @@ their deepest paths, and the units under 40,000 cells whole
 |---|---|
 | BER ratio 1.70 at 256-QAM and 28 dB against 1.25 (`test_accept_soft.py`, expected failure) | The V-BLAST detection order brought 16-QAM and 64-QAM within the target. The floating-point search with that order gives 1.45 at this point, and the fixed-point QR at eight CORDIC iterations adds the rest. A real-valued interleaved order (a pivoted Cholesky in place of the CORDIC QR that the requirements name) would reach 1.10 on the test's vectors, but is not built (QR engine chapter, detection order study) |
 | The QR rotation path, the latest path of the lane, has no layout | No sub-unit of the QR engine is under 40,000 cells with registers at its ports (`slv_qr_sort` 106,561, `slv_qr_order` 88,217 cells, `slv_cordic_pair` has none) |
-| The netlist ran only the short top-level test (one PRB, about 520 cycles), on the netlist of commit eae4b94 | The netlist simulates at about 0.7 cycles per second in about 18 GB, so the full-symbol test (3,800 cycles) runs on the RTL only. Later RTL commits changed the lane's context queue and reset TKEEP and TLAST |
+| The netlist runs only the short top-level test (one PRB, about 500 cycles) | The netlist simulates at about 0.7 cycles per second in about 18 GB, so the full-symbol test (3,800 cycles) runs on the RTL only |
 | The quadrature bits of the last level (b1, b3, b5, b7 of 256-QAM) have no counter-hypothesis of their own | Only the in-phase bits of the last level get one. In 400 model vectors of 256-QAM, b1 was at the clip value in 214 |
 | Records of a slot whose statistics set is still being formed are dropped without a count | Reached only when two commits come closer than the drain and formation time (about 2,300 cycles) |
 | The CI time on a two-core machine is estimated (about 70 minutes), not measured | The stages were measured separately on a shared machine (`doc/verification.rst`, Continuous integration) |
