@@ -68,10 +68,11 @@ formal:
 	python3 formal/run_formal.py --build $(BUILD)/formal
 
 # units under 40,000 cells whole, the lane and the statistics unit by the
-# sub-units that hold their deepest paths
+# sub-units that hold their deepest paths, and the qr engine whole because no
+# smaller module holds its rotation path
 PNR_UNITS ?= slv_dispatch slv_timing slv_host slv_chan_store slv_ingest slv_output \
   slv_kbest_root slv_ped_sort slv_kbest_compl slv_soft_gain slv_lane_quality \
-  slv_stats_acc slv_stats_form slv_stats_page
+  slv_stats_acc slv_stats_form slv_stats_page slv_qr
 PNR_DIR ?= $(BUILD)/pnr
 
 .PHONY: pnr gatesim

@@ -428,7 +428,10 @@ module under 40,000 cells contains them:
 A level or an LLR stage at reduced size needs a parameter for its slot or
 LLR count in the RTL. ``slv_kbest_level`` and ``slv_soft_llr`` were also laid
 out whole, past the limit, to check these two paths. Their figures are given
-separately below and are not part of ``make pnr``.
+separately below and are not part of ``make pnr``. ``slv_qr`` is laid out
+whole, past the limit, because the QR rotation is the latest path of the lane
+and of the top and no smaller module holds it. It is one of the default units
+of ``make pnr``.
 
 Passing a layout
 ~~~~~~~~~~~~~~~~
@@ -716,7 +719,7 @@ The run time is that of the whole target for one unit, with synthesis, the
 layout and the equivalence check. ``tools/logs/pnr.txt`` has the step times
 and the lines of ``syn/check_layout.py``.
 
-.. list-table:: Whole layouts past the limit, not among the default units of ``make pnr``
+.. list-table:: Whole layouts past the limit
    :header-rows: 1
 
    * - Unit
@@ -743,6 +746,18 @@ and the lines of ``syn/check_layout.py``.
      - equivalent
      - 506
      - ``make pnr``
+   * - ``slv_qr`` (a default unit)
+     - 213,633
+     - 258,948
+     - +223
+     - +66
+     - +1,337
+     - +4
+     - 293,279
+     - 0
+     - equivalent
+     - 775
+     - ``make pnr``
    * - ``slv_kbest_level``
      - 59,161
      - 103,477
@@ -756,9 +771,11 @@ and the lines of ``syn/check_layout.py``.
      - 803
      - ``make pnr``
 
-These two were measured with
+``slv_soft_llr`` and ``slv_kbest_level`` were measured with
 ``make pnr PNR_UNITS="slv_soft_llr slv_kbest_level" NUM_CORES=2`` on the RTL
-of commit ``76fe9fe``. Both close with more than 360 ps of setup slack at WC,
+of commit ``76fe9fe``, and ``slv_qr`` with
+``make pnr PNR_UNITS=slv_qr NUM_CORES=8`` at commit 62cef9c, the last RTL
+change. The QR rotation closes with 223 ps of setup slack at WC. Both close with more than 360 ps of setup slack at WC,
 so the level's head slot read and the gain product of the LLRs keep a margin
 after layout as well.
 
@@ -772,9 +789,6 @@ path needs a buffer.
 Not run
 -------
 
-Placement and routing have not been run on ``slv_qr``, ``slv_qr_sort``,
-``slv_qr_order`` or ``slv_cordic_pair``, so the QR rotation, which is the
-latest path of the lane and of the top by the synthesis estimate, has no
-layout figure. The lane and the statistics unit have not been laid out
-whole, nor has ``slv_top``. The synthesis figures of the other units are
+The lane and the statistics unit have not been laid out whole, nor has
+``slv_top``. The synthesis figures of the other units are
 estimates of synthesis alone.

@@ -92,11 +92,12 @@ runs `make ci`: `lint`, the tests with coverage on (`test-coverage`), `elab`,
 | Line and branch coverage of the RTL over the whole suite | 98.8% of lines, 99.2% of branches, all 63 cover points of `slv_cover_chk.sv` reached | at least 90% each, every point | `make test-coverage`, `make coverage` |
 | Proofs of order, exact latency, credit and loss on the dispatcher and output unit | pass, unbounded (k-induction) | pass | `make formal` |
 | Mutants, 38 one-line faults | 36 killed, 2 waived as equivalent in use | every fault killed or at most 2 waived | `make mutants` |
-| Layout of 14 units and sub-units (table in `doc/synthesis.rst`) | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, each routed netlist equivalent to its RTL | no violation, no negative slack | `make pnr` |
+| Layout of 15 units and sub-units (table in `doc/synthesis.rst`) | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, each routed netlist equivalent to its RTL | no violation, no negative slack | `make pnr` |
 | Netlist of `slv_top` from X in four states | control outputs known from the release, one top-level test of one PRB passes against the model | both | `make gatesim` |
 
 The lane and the statistics unit are laid out by the sub-units that hold
-their deepest paths, and the units under 40,000 cells whole
+their deepest paths, the QR engine whole (213,633 cells, because no smaller
+module holds its rotation path), and the units under 40,000 cells whole
 (`doc/synthesis.rst`). Figures of `make pnr`, `make synth` and
 `make gatesim` were taken at the commits that `doc/synthesis.rst` and
 `tools/README.rst` name.
@@ -106,7 +107,6 @@ their deepest paths, and the units under 40,000 cells whole
 | Issue | Reason |
 |---|---|
 | BER ratio 1.70 at 256-QAM and 28 dB against 1.25 (`test_accept_soft.py`, expected failure) | The V-BLAST detection order brought 16-QAM and 64-QAM within the target. The floating-point search with that order gives 1.45 at this point, and the fixed-point QR at eight CORDIC iterations adds the rest. A real-valued interleaved order (a pivoted Cholesky in place of the CORDIC QR that the requirements name) would reach 1.10 on the test's vectors, but is not built (QR engine chapter, detection order study) |
-| The QR rotation path, the latest path of the lane, has no layout | No sub-unit of the QR engine is under 40,000 cells with registers at its ports (`slv_qr_sort` 106,561, `slv_qr_order` 88,217 cells, `slv_cordic_pair` has none) |
 | The netlist runs only the short top-level test (one PRB, about 500 cycles) | The netlist simulates at about 0.7 cycles per second in about 18 GB, so the full-symbol test (3,800 cycles) runs on the RTL only |
 | The quadrature bits of the last level (b1, b3, b5, b7 of 256-QAM) have no counter-hypothesis of their own | Only the in-phase bits of the last level get one. In 400 model vectors of 256-QAM, b1 was at the clip value in 214 |
 | Records of a slot whose statistics set is still being formed are dropped without a count | Reached only when two commits come closer than the drain and formation time (about 2,300 cycles) |
