@@ -7,13 +7,6 @@ from pathlib import Path
 DV = Path(__file__).resolve().parent
 sys.path.insert(0, str(DV))
 
-import cocotb_tools.runner  # noqa: E402
-
-from common.verilator_build import SlvVerilator  # noqa: E402
-
-# unit builds go through get_runner, so point it at the project's runner as well
-cocotb_tools.runner.SUPPORTED_RUNNERS["verilator"] = SlvVerilator
-
 # longest first, from a run with coverage on; tests not listed follow in collection order
 LONGEST_FIRST = [
     "tests/unit/lane/test_lane.py::test_lane",

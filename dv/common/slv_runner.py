@@ -3,7 +3,7 @@
 import os
 from pathlib import Path
 
-from cocotb_tools.runner import get_runner
+from common.verilator_build import SlvVerilator
 
 REPO = Path(__file__).resolve().parents[2]
 RTL = Path(os.environ.get("SLV_RTL_DIR", REPO / "rtl"))
@@ -67,7 +67,7 @@ def run(name, toplevel, test_module, module_dir, sources, seed, extra_sources=()
     ]
     if coverage:
         build_args += ["--coverage-line", "--coverage-user"]
-    runner = get_runner("verilator")
+    runner = SlvVerilator()
     try:
         runner.build(
             sources=list(sources) + list(extra_sources),
