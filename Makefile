@@ -20,7 +20,7 @@ ci: lint test-coverage elab formal mutants coverage
 
 lint:
 	$(VERILATOR_LINT) rtl/lint/verilator.vlt -F rtl/slv_top.f -F rtl/slv_macros.f
-	$(SLANG_LINT) -F rtl/slv_top.f -F rtl/slv_macros.f
+	$(SLANG_LINT) -F rtl/slv_sim.f
 
 # one test at a time per worker, so that the order set in dv/conftest.py holds
 PYTEST = cd dv && python3 -m pytest -n $(NPROC) --dist load --maxschedchunk 1 -q -rxXs --durations 20

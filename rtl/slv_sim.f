@@ -1,5 +1,6 @@
 -F slv_top.f
 -F slv_macros.f
+checkers/slv_chk_arm.sv
 checkers/slv_chan_store_chk.sv
 checkers/slv_cover_chk.sv
 checkers/slv_dispatch_chk.sv

@@ -67,10 +67,15 @@ def run(name, toplevel, test_module, module_dir, sources, seed, extra_sources=()
     ]
     if coverage:
         build_args += ["--coverage-line", "--coverage-user"]
+    extra_sources = list(extra_sources)
+    arm = RTL / "checkers" / "slv_chk_arm.sv"
+    # every checker instantiates the shared arming module
+    if any(Path(source).parent == arm.parent for source in extra_sources) and arm not in extra_sources:
+        extra_sources.insert(0, arm)
     runner = SlvVerilator()
     try:
         runner.build(
-            sources=list(sources) + list(extra_sources),
+            sources=list(sources) + extra_sources,
             includes=[RTL / "include"],
             hdl_toplevel=toplevel,
             build_args=build_args,

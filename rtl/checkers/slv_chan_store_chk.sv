@@ -1,5 +1,3 @@
-`include "../checkers/slv_chk_arm.sv"
-
 module slv_chan_store_chk (
     clk,
     rst_n,

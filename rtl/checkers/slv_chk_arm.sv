@@ -1,8 +1,3 @@
-// every checker includes this file by way of the include folder, so that unit builds need not
-// list it, and the guard keeps one copy when several checkers share a build
-`ifndef SLV_CHK_ARM_SV
-`define SLV_CHK_ARM_SV
-
 // the release flag is cleared asynchronously, the armed flag is sampled on clk
 /* verilator lint_off SYNCASYNCNET */
 module slv_chk_arm (
@@ -40,5 +35,3 @@ module slv_chk_arm (
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */
-
-`endif

@@ -1,5 +1,3 @@
-`include "../checkers/slv_chk_arm.sv"
-
 module slv_dispatch_chk #(
     parameter int FIFO_BEATS = 128,
     parameter int SIDE_DEPTH = 16

@@ -1,5 +1,3 @@
-`include "../checkers/slv_chk_arm.sv"
-
 // disable iff samples the reset that the design uses asynchronously
 /* verilator lint_off SYNCASYNCNET */
 module slv_host_chk (

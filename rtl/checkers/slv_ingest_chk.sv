@@ -1,5 +1,3 @@
-`include "../checkers/slv_chk_arm.sv"
-
 module slv_ingest_chk (
     clk,
     rst_n,

@@ -1,5 +1,3 @@
-`include "../checkers/slv_chk_arm.sv"
-
 module slv_lane_chk #(
     parameter int CTX_DEPTH = 8
 ) (

@@ -1,5 +1,3 @@
-`include "../checkers/slv_chk_arm.sv"
-
 module slv_output_chk #(
     parameter int LLR_LAT = 156,
     parameter int FIFO_BEATS = 128,

@@ -1,5 +1,3 @@
-`include "../checkers/slv_chk_arm.sv"
-
 module slv_ped_sort_chk (
     input wire        clk,
     input wire        rst_n,

@@ -1,6 +1,5 @@
 // disable iff samples the reset that the design uses asynchronously
 /* verilator lint_off SYNCASYNCNET */
-`include "../checkers/slv_chk_arm.sv"
 
 module slv_qr_chk (
     clk,
