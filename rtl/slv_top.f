@@ -18,6 +18,7 @@ front/slv_timing.v
 lane/slv_cordic_dir.v
 lane/slv_cordic_pair.v
 lane/slv_kbest.v
+lane/slv_kbest_alt.v
 lane/slv_kbest_compl.v
 lane/slv_kbest_const.v
 lane/slv_kbest_level.v

@@ -4,8 +4,9 @@ K-best search
 The K-best search (``slv_kbest``) detects one received vector every 10 cycles
 on the real-valued tree of ``z = R a + w``. It keeps K=10 survivors per level
 with on-demand Schnorr-Euchner enumeration, completes the best discarded path
-of every level to full length, adds last-level counter-hypotheses, and hands
-the soft-output unit a window of 20 candidate paths with full-length distances.
+of every level to full length, adds counter-hypotheses for the bits of the
+last two real columns, and hands the soft-output unit a window of candidate
+paths with full-length distances.
 The method is the on-demand K-best with PE-I and PE-II of "A WiMAX/LTE
 Compliant FPGA Implementation of a High-Throughput Low-Complexity 4x4 64-QAM
 Soft MIMO Receiver" (section III.A and Table I) and the Modified K-Best
@@ -59,10 +60,12 @@ Interface
      - out
      - slot valid
    * - ``kb_cand_path``
-     - 80
+     - 120
      - out
-     - slot ``s``, real column ``j`` at bit ``(s*8+j)*5``, signed odd symbol, 0 for idle levels,
-       or last-level alternatives (see Last-level expansion)
+     - slot 0 at bits 0 to 39, slot 1 at bits 40 to 119. A path holds real column ``j`` at bit
+       ``j*5`` of its slot as a signed odd symbol (0 for idle levels), and the upper 40 bits of
+       slot 1 stay 0. Slot 1 of window cycles 7 to 9 holds alternatives instead (see Last-level
+       expansion)
    * - ``kb_cand_ped``
      - 48
      - out
@@ -131,7 +134,9 @@ Search structure
    * - ``slv_ped_sort``
      - streaming insertion sorter of 10 entries, two insertions or one pop with replacement per cycle
    * - ``slv_kbest_compl``
-     - first-child extension of a discarded path at one level
+     - first-child extension of a discarded path or a column-1 alternative at one level
+   * - ``slv_kbest_alt``
+     - counter-hypotheses of columns 0 and 1, packing of the alternative slots
    * - ``slv_kbest_residual``
      - threshold comparisons and residuals of all 16 points, shared by PE-II and the completion stages
    * - ``slv_kbest_const``
@@ -208,35 +213,69 @@ leave the search.
 Last-level expansion
 ~~~~~~~~~~~~~~~~~~~~
 
-At the first pop of level 1 the best parent's child list is captured. For
-every bit of real column 0 (b0, b2, b4 and b6, as many as the modulation has),
-the first child in that list whose bit differs from the best path's bit is
-the bit's counter-hypothesis. A bit with no such child among the 11 has none.
+The best path receives a counter-hypothesis (an alternative) for every PAM
+bit of real columns 0 and 1. An alternative is a full candidate path that
+equals the best path except in columns 0 and 1, and it comes with its
+full-length distance. A bit has no alternative when it lies beyond the
+modulation or when no child in the list flips it.
 
-These children differ from the best path only in column 0, and each one's
-distance is at least the best path's, because the best path is the first
-child of the same parent. The window therefore carries each as an
-alternative, which is its column-0 symbol and its full-length distance.
-Two alternatives fit in one slot, so the four counter-hypotheses of 256-QAM
-share the three slots left by the survivors and the completed discarded
-paths. An alternative slot is laid out as follows.
+For PAM bit ``t`` of column 0, the best parent's child list is captured at the
+first pop of level 1. The alternative's column-0 symbol is the first child in
+that list whose bit ``t`` differs from the best path's. Its column-1 symbol is
+the best path's, and its distance is the child's distance from the list.
+These alternatives never have a smaller distance than the best path, because
+the best path is the first child of the same parent.
+
+For PAM bit ``t`` of column 1, the list is the best path's grandparent's child
+list at column 1 (the grandparent is the best path over columns 7 to 2). The
+alternative's column-1 symbol ``a1`` is the first child in that list whose bit
+``t`` differs from the best path's. Its column-0 symbol ``a0`` is the first
+child below ``a1``, chosen by the threshold count as everywhere else in the
+search. Its distance is the level-2 distance of ``a1`` plus ``floor(e^2 / 64)``
+with ``e = c0 - R00 a0``, where ``c0`` is row 0 cancelled by ``a1``. The
+residual and the sum saturate as in the search. A column-1 alternative can
+have a smaller distance than the best path.
+
+The grandparent is only known at the first pop of level 1, when level 2's
+parent slots are already being refilled by the vector after next, and every
+pop shifts a slot's own list. The column-1 alternatives are therefore built
+as follows:
+
+1. Level 2 keeps an unshifted copy of each parent slot's child list, with the
+   distances of all 11 children, written together with the slot.
+2. At every level-2 pop the popped survivor's alternatives are looked up in
+   the copy of its parent's list, and row 0 is cancelled with each ``a1`` (a
+   16 by 5 product with R01). The result is kept per survivor in one of two banks of
+   10 records, selected by the vector's sorter bank.
+3. At the first pop of level 1 the head's parent tag, which is the index of
+   the level-2 survivor that the best path descends from, selects the record.
+4. The alternatives of PAM bits 0 to 3 pass one per cycle through a column-0
+   completion stage, which adds the first child and its increment in 4 cycles.
+
+Three alternatives fit in one slot, so slot 1 of the candidate bus is 80 bits
+wide. An alternative slot is laid out as follows, with bits counted within
+slot 1 of ``kb_cand_path``.
 
 .. list-table::
    :header-rows: 1
 
    * - Field
      - Bits
-   * - first alternative's symbol
-     - ``kb_cand_path`` of the slot, ``[4:0]``
-   * - second alternative's symbol
-     - ``kb_cand_path`` of the slot, ``[9:5]``
-   * - second alternative's distance
-     - ``kb_cand_path`` of the slot, ``[33:10]``
-   * - first alternative's distance
+   * - A, column-0 symbol
+     - ``[4:0]``
+   * - A, column-1 symbol
+     - ``[9:5]``
+   * - A, distance
      - ``kb_cand_ped`` of the slot
+   * - B, column-0 symbol, column-1 symbol, distance
+     - ``[14:10]``, ``[19:15]``, ``[43:20]``
+   * - C, column-0 symbol, column-1 symbol, distance
+     - ``[48:44]``, ``[53:49]``, ``[77:54]``
+   * - unused
+     - ``[79:78]``
 
-A missing alternative has symbol 0 and distance 0. The slot is valid when
-it holds at least one alternative, and unused bits are 0.
+A missing alternative has both symbols and its distance at 0. The slot is
+valid when it holds at least one alternative, and unused bits are 0.
 
 Candidate window
 ----------------
@@ -255,19 +294,19 @@ Candidate window
      - completed discarded paths of levels 3 to 8
    * - 7
      - survivor 7 of level 1
-     - alternative flipping b0 of column 0
+     - alternatives A, B and C for PAM bits 0, 1 and 2 of column 0
    * - 8
      - survivor 8 of level 1
-     - alternative flipping b2 of column 0
+     - A for PAM bit 3 of column 0, B and C for PAM bits 0 and 1 of column 1
    * - 9
      - survivor 9 of level 1
-     - alternatives flipping b4 (first) and b6 (second) of column 0
+     - A and B for PAM bits 2 and 3 of column 1, C always empty
 
 Survivors leave in nondecreasing distance order. Slot 0 of cycle 0 is the
-K-best hard decision. A completed discarded path can have a smaller
-full-length distance than the hard decision, so a consumer that needs the
-smallest distance in the window must take it over all 20 slots. The
-max-log LLRs of the soft-output unit do so.
+K-best hard decision. A completed discarded path or a column-1 alternative
+can have a smaller full-length distance than the hard decision, so a
+consumer that needs the smallest distance in the window must take it over
+every slot and alternative. The max-log LLRs of the soft-output unit do so.
 
 Schedule
 --------
@@ -295,8 +334,14 @@ Cycle 0 is the ``kb_in_valid`` cycle.
      - 11 + 13 (8 - l)
    * - completed discarded path of level ``l`` ready
      - 91 + l
-   * - last-level expansion captured
+   * - column-1 alternatives of level-2 survivor ``i`` looked up, record written
+     - 80 + ``i``, 81 + ``i``
+   * - best parent's child list captured, column-1 record selected
      - 92
+   * - column-0 alternatives ready
+     - 94
+   * - column-1 alternative of PAM bit ``t`` into completion, ready
+     - 93 + ``t``, 98 + ``t``
    * - ``kb_cand_start``
      - 94
 
@@ -333,6 +378,8 @@ The tests run with
      - Checks
    * - ``random_full_rate``
      - all 20 slots bit-exact against ``model.kbest_model`` for 128 vectors, every layer count and modulation, quantized R and z from Rayleigh channels through ``numpy.linalg.qr``, a vector every 10 cycles, tiles back to back, ``kb_cand_start`` 94 cycles after every vector. Every test compares each slot's valid bit, path and distance words whole, so invalid slots and the unused bits of alternative slots must be zero.
+   * - ``column1_alternatives``
+     - directed ties on R = I and random tiles of every modulation, chosen with the models so that each holds vectors in which a column-1 alternative sets the smallest distance of some bit value, bit-exact
    * - ``review_case_completion``
      - R = I, 16-QAM, z 1.0 at levels 8 to 4 and 4.2 at levels 3 to 1: best path 4.34, completed discarded path of level 4 8.34, bit-exact
    * - ``zero_diagonal``
@@ -342,9 +389,9 @@ The tests run with
    * - ``test_ped_sort.py``
      - ``slv_ped_sort`` alone, 300 random fills of one or two entries per cycle and pops with and without replacement against a stable Python sort
    * - ``test_kbest_model.py``
-     - the model alone: every slot's distance, alternatives included, equals a direct level-by-level evaluation, alternatives never beat the best path, each alternative is the best parent's first child flipping its bit and 256-QAM always has one for b6, the child order is sorted by distance, the floating-point K-best equals exhaustive search, the bit-exact best path agrees with the floating-point K-best (at least 95% at 25 dB)
+     - the model alone: every slot's distance, alternatives included, equals a direct level-by-level evaluation, each column-0 alternative is the best parent's first child flipping its bit and 256-QAM always has one for b6, the column-1 alternatives equal a rebuild from R, z and the best path alone, they leave fewer bits of the last two columns without a counter-hypothesis, the child order is sorted by distance, the floating-point K-best equals exhaustive search, the bit-exact best path agrees with the floating-point K-best (at least 95% at 25 dB)
    * - ``lane_qam256_b6_alternative`` (``dv/tests/unit/lane/test_lane.py``)
-     - 12 256-QAM tiles with two to four layers, chosen with the models so that each holds vectors whose b6 takes its smallest counter-hypothesis distance from the second alternative alone. All LLRs of the lane are bit-exact against ``model.lane_model``, and in those vectors b6 is not at the clip value and its magnitude is not above the one the models give without the second alternative.
+     - 12 256-QAM tiles with two to four layers, chosen with the models so that each holds vectors whose b6 takes its smallest counter-hypothesis distance from its column-0 alternative alone. All LLRs of the lane are bit-exact against ``model.lane_model``, and in those vectors b6 is not at the clip value and its magnitude is not above the one the models give without that alternative.
 
 The bound checkers (``rtl/checkers/slv_kbest_chk.sv``,
 ``rtl/checkers/slv_ped_sort_chk.sv``) assert that the sorter never holds more
@@ -352,7 +399,13 @@ than 10 entries, that pops of one vector leave in nondecreasing order, that a
 replacement never sorts ahead of the entry it replaces, that
 ``kb_cand_start`` follows ``kb_in_valid`` by exactly ``SLV_KB_LAT`` cycles,
 that slot 0 is valid at every ``kb_cand_start``, and that vectors arrive at
-least 10 cycles apart.
+least 10 cycles apart. In the window they assert that a path in slot 1
+leaves the slot's upper 40 bits at 0, and that in an alternative slot the
+unused bits and field C of cycle 9 are 0, every alternative is either all
+zero or holds two odd symbols, the slot is valid exactly when it holds an
+alternative, a column-0 alternative keeps the best path's column-1 symbol
+and changes its column-0 symbol, and a column-1 alternative changes the best
+path's column-1 symbol.
 
 Synthesis
 ---------
@@ -376,22 +429,26 @@ Synthesis
      - tile parity of the schedule through the table select to the F1 stage of the level-4 completion
 
 The figures were measured before the residual stage became a shared module
-and the fourth last-level alternative was added, and have not been measured
-since.
+and the alternatives were added, and have not been measured since.
 
 Known limitations
 -----------------
 
-- Only the bits of real column 0 have counter-hypotheses of their own. The
-  bits of column 1 (b1, b3, b5 and b7 of sorted position 0) and of the higher
-  columns take the clip value when no survivor or completed discarded path
-  flips them, which is common for the quadrature bits of 256-QAM.
+- Only the bits of real columns 0 and 1 have counter-hypotheses of their
+  own. The bits of columns 2 to 7 take the clip value when no candidate in
+  the window flips them.
+- A column-1 alternative takes only the first child below its ``a1``, and its
+  ``a1`` comes from the best path's grandparent, not from the other level-2
+  parents.
 - Slot 0 holds the K-best hard decision, which is not always the smallest
   distance in the window (see Candidate window).
 - The layout has not been run. Synthesis meets the clock only by its
   estimate of the layout (see Synthesis), with 11 ps to spare. Before sizing
   and buffering, the 16x16 squares of F2 miss it by up to 511 ps.
 - The search is large (see Synthesis). Every level keeps 20 parent slots of
-  about 500 bits, 16 squarers per PE-II and two constant sets.
+  about 500 bits, 16 squarers per PE-II and two constant sets. The column-1
+  alternatives add about 12,000 registers, mostly the unshifted copies of
+  level 2's child lists (20 of 323 bits) and the survivor records (20 of 216
+  bits).
 - The simulator takes three to four minutes to build the search testbench on
   two cores, well over the two minutes aimed at for a unit test.

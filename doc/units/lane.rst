@@ -106,8 +106,11 @@ Descriptor queue
 ----------------
 
 The queue is held in flops. Each entry holds layers, modulation, scale, noise
-reciprocal, erase, valid mask, allocation and slot (52 bits) and the column
-permutation (8 bits). Four pointers walk it in tile order:
+reciprocal, erase, valid mask, allocation and slot (52 bits) and the real
+column permutation (24 bits, ``SLV_PERM_W``). The permutation is written from
+``qr_out_perm`` and reaches ``slv_soft`` (``soft_in_perm``) and the quality
+record unchanged, in the form of the QR engine chapter. Four pointers walk
+the queue in tile order:
 
 .. list-table::
    :header-rows: 1
@@ -160,6 +163,9 @@ Checker
      - every candidate window has a queue entry
    * - ``a_pop_after_windows``
      - ``lane_st_pop`` only for a tile whose four windows have passed
+   * - ``a_soft_perm``
+     - at every ``kb_cand_start``, the permutation presented to ``slv_soft``
+       is the one ``qr_out_valid`` delivered for that window's tile
    * - ``a_qr_time``
      - ``qr_out_valid`` exactly ``SLV_QR_LAT`` after ``lane_start``
    * - ``a_window_time``
@@ -195,16 +201,24 @@ appears exactly at ``lane_start + SLV_LANE_LLR_LAT + 10v``.
      - a zero column, a repeated column, column norms in reverse order, and a
        plain channel, for every modulation with four layers, back to back
      - pass
+   * - ``lane_qam256_b6_alternative``
+     - 256-QAM tiles of two to four layers with vectors whose b6 LLR is set
+       by the column-0 alternative that flips b6
+     - pass
+   * - ``lane_column1_alternatives``
+     - four tiles of every modulation, chosen with the models, in which the
+       column-1 alternatives change LLRs, bit-exact against the lane model
+     - pass
 
 ``dv/tests/unit/lane/test_lane_quality.py`` checks the quality record of
 every tile against the QR and K-best models (see the quality statistics unit
 chapter for its tests). Its build also binds ``rtl/checkers/slv_lane_quality_chk.sv``,
-which asserts the bound of the R and Z store and that every candidate window
-finds its tile there.
+which asserts the bound of the R and Z store, that every candidate window
+finds its tile there, and that every record carries its tile's
+``qr_out_perm`` (``a_rec_perm``).
 
-Both tests passed with ``SLV_QR_LAT`` = 44 and ``SLV_KB_LAT`` = 94, which
-give a lane LLR latency of 153 cycles. The bound checkers of the QR engine,
-the K-best search, the soft-output unit and the lane were compiled in. Nearly
-all of the run time is the simulator build of the whole lane, and the
-simulation itself takes about two seconds. The test fails with the names of
+The tests pass with ``SLV_QR_LAT`` = 49 and ``SLV_KB_LAT`` = 94, which give
+a lane LLR latency of 158 cycles, with the bound checkers of the QR engine,
+the K-best search, the soft-output unit and the lane compiled in. Nearly all
+of the run time is the simulator build of the whole lane. The test fails with
 the missing files while any of the lane's RTL is absent.

@@ -83,13 +83,19 @@ Interface
      - vector v, element i at bits (v*8+i)*18
    * - ``qr_out_perm``
      - out
-     - 8
-     - bits [2p+1:2p] give the original layer at sorted position p
+     - 24
+     - bits [3j+2:3j] give the original real column at sorted real position j
 
 The inputs are sampled only in the cycle of ``qr_in_valid``. ``qr_out_r``,
 ``qr_out_z`` and ``qr_out_perm`` come from registers that change only in the
 cycle of ``qr_out_valid`` and hold their values until the next one, so they
 can be sampled in any cycle in between. Reset clears them to zero.
+
+The permutation is given on real columns. Original real column 2l is the
+in-phase and 2l+1 the quadrature column of layer l, and sorted real position
+j is tree level j+1. The layer L at sorted position p gives real positions 2p
+and 2p+1 the columns 2L and 2L+1, and every position at or above twice the
+tile's layers holds its own index.
 
 Formats
 -------
@@ -562,10 +568,10 @@ state, and the bound checker ``rtl/checkers/slv_qr_chk.sv`` is live.
    * - ``a_diag_nonnegative``, ``a_lower_zero``
      - at ``qr_out_valid``, diagonal of R nonnegative, entries below it zero
    * - ``a_perm_complete``
-     - every original layer appears once in ``qr_out_perm``
+     - every original real column appears exactly once in ``qr_out_perm``
    * - ``a_perm_inactive``
-     - at ``qr_out_valid``, every position at or above the tile's
-       ``qr_in_layers`` holds its own layer
+     - at ``qr_out_valid``, every real position at or above twice the tile's
+       ``qr_in_layers`` holds its own index
    * - ``a_hold``, ``a_known``
      - outputs change only with ``qr_out_valid`` and are never unknown
 

@@ -42,10 +42,11 @@ Interface
      - in
      - slot valid, read only inside a window
    * - ``kb_cand_path``
-     - 80
+     - 120
      - in
-     - slot ``s``, real column ``j`` at bit ``(s*8+j)*5``, signed odd PAM value,
-       or last-level alternatives on slot 1 in window cycles 7 to 9
+     - slot 0 at bits 0 to 39 and slot 1 at bits 40 to 119. Real column ``j``
+       of a path at bit ``(s*8+j)*5``, signed odd PAM value. Slot 1 holds
+       last-level alternatives in window cycles 7 to 9.
    * - ``kb_cand_ped``
      - 48
      - in
@@ -72,10 +73,10 @@ Interface
      - in
      - erased tile, sampled with ``kb_cand_start``
    * - ``soft_in_perm``
-     - 8
+     - 24
      - in
-     - original layer of sorted position ``p`` at ``[2p+1:2p]``, sampled with
-       ``kb_cand_start``
+     - original real column of sorted real position ``j`` at ``[3j+2:3j]``,
+       sampled with ``kb_cand_start``
    * - ``soft_llr_valid``
      - 1
      - out
@@ -88,9 +89,11 @@ Interface
 
 Candidate slot ``k`` of the list (0 to 19) arrives in window cycle ``k/2`` on
 slot ``k mod 2``. Slot 0 of window cycle 0 holds the best path and must be
-valid. In window cycles 7 to 9, slot 1 holds up to two last-level
+valid. In window cycles 7 to 9, slot 1 holds up to three last-level
 alternatives instead of a path, laid out as in the K-best search chapter
-(section Last-level expansion). An alternative with symbol 0 is absent.
+(section Last-level expansion). Each alternative is a column-0 symbol ``a0``, a
+column-1 symbol ``a1`` and a full-length distance, and one with ``a0`` = 0 is
+absent. Window cycles 7 to 9 therefore carry up to four candidate paths each.
 Windows must start at least 10 cycles apart. ``soft_llr`` holds its
 value between valid cycles and is zero after reset. A reset drops every
 vector whose LLRs have not yet been delivered, and a window can start in the
@@ -99,25 +102,32 @@ first cycle after ``rst_n`` rises.
 Bit mapping
 -----------
 
-Sorted position ``p`` owns real columns ``2p`` (in-phase) and ``2p+1``
-(quadrature). NR bit ``b`` of the layer is taken from column ``2p + (b mod 2)``
-and is bit ``k = b/2`` of that component's value ``a``, as in TS 38.211
-section 5.1. With ``m`` bits per component, bit 0 is the sign of ``a``. For
-``k`` from 1 to ``m-1``, starting from ``t = |a|``, the unit forms
-``t = t - 2^(m-k)``, sets the bit when ``t > 0`` and continues with ``|t|``.
-For 16-QAM this gives ``a = 1`` for ``b0 = 0, b2 = 0`` and ``a = 3`` for
-``b0 = 0, b2 = 1``.
+Sorted real position ``j`` holds original real column ``q = perm[j]``. Real
+column ``q`` belongs to layer ``q/2`` and is its in-phase component when ``q``
+is even and its quadrature component when ``q`` is odd. The permutation can
+order the active real columns in any way over positions 0 to
+``2 x layers - 1``, not only as in-phase and quadrature pairs, and every
+inactive position holds its own index.
+
+PAM bit ``t`` of column ``q`` is NR bit ``b = 2t + (q mod 2)`` of its layer, as
+in TS 38.211 section 5.1, so the in-phase column carries b0, b2, b4 and b6 and
+the quadrature column b1, b3, b5 and b7. With ``m`` bits per component, PAM
+bit 0 is the sign of the column's value ``a``. The other bits follow from
+``u = |a|``: for ``t`` from 1 to ``m-1``, ``u`` becomes ``u - 2^(m-t)``, bit
+``t`` is set when ``u > 0``, and the next step continues with ``|u|``. For
+16-QAM this gives ``a = 1`` for ``b0 = 0, b2 = 0`` and ``a = 3`` for
+``b0 = 0, b2 = 1``. The unit reads the same bits from ``|a| / 2`` without an
+adder, which keeps them off the path into the minima.
 
 Arithmetic
 ----------
 
-For every sorted position ``p`` below ``layers`` and every bit ``b`` below
-``2m``, ``d0`` and ``d1`` are the smallest distances among the valid
-candidates with the bit at 0 and at 1. An alternative stands for the best
-path with real column 0 replaced by its symbol, and it takes part only in the
-minima of that column's bits (b0, b2, b4 and b6 of sorted position 0). Its
-other bits are the best path's, and the search never gives it a distance
-below the best path's, so it could not change their minima. The LLR is
+For every sorted real position ``j`` below ``2 x layers`` and every PAM bit
+``t`` below ``m``, ``d0`` and ``d1`` are the smallest distances among the
+valid candidates with the bit at 0 and at 1. An alternative stands for the
+best path with real columns 0 and 1 replaced by its ``a0`` and ``a1``, and it
+takes part in the minima of every bit of every active column like any other
+candidate. Its bits in columns 2 to 7 are the best path's. The LLR is
 ``(d1 - d0) x c^2 x nrec x scale``, formed in integers as follows. Every step
 below is followed exactly by ``dv/model/soft_model.py``.
 
@@ -166,12 +176,12 @@ largest table error is 5.1e-6 relative.
    range is exactly -4095 to 4095. The code -4096 never appears.
 
 A bit for which ``d0`` or ``d1`` has no candidate takes the clip value, +4095
-when the best path carries the bit at 0 and -4095 when it carries 1. Erased
-vectors, sorted positions at or above ``layers`` and bits at or above ``2m``
-give 0.
+when the best path carries the bit at 0 and -4095 when it carries 1.
 
-Original layer ``l`` below ``layers`` takes the LLRs of the lowest sorted
-position ``p`` with ``perm[p] = l``. Layers at or above ``layers`` are zero.
+NR bit ``b`` of original layer ``l`` takes the LLR of PAM bit ``b/2`` at the
+lowest sorted position ``j`` with ``perm[j] = 2l + (b mod 2)``. The LLR is 0
+for erased vectors, for layers at or above ``layers``, for bits at or above
+``2m``, and when that position is at or above ``2 x layers``.
 
 Pipeline
 --------
@@ -184,16 +194,16 @@ Cycles are counted from the ``kb_cand_start`` cycle.
    * - Cycle
      - Work
    * - 0 to 9
-     - both slots compared with each other and with the 64 stored minima, and
-       the minima updated, two candidates per cycle. In cycles 7 to 9 the
-       eight minima of column 0 compare three candidates (the survivor and
-       two alternatives), and the others the survivor alone. The vector
-       fields and the best path's bits are captured in cycle 0.
+     - the cycle's candidates compared with each other and with the 64 stored
+       minima, and the minima updated. Cycles 0 to 6 carry two candidates and
+       cycles 7 to 9 up to four (the survivor and three alternatives). The
+       vector fields and the best path's bits are captured in cycle 0.
    * - 1 to 4
      - gain: ``C x M`` (16x16), ``x S`` (32x8), leading one, normalization and ``t``
    * - 10
      - ``d1 - d0`` and its magnitude (both differences formed in parallel),
-       relaxed flags, vector fields and gain captured for the tail
+       relaxed flags, the source position of every original real column
+       (one-hot), vector fields and gain captured for the tail
    * - 11
      - ``|d1 - d0|`` times the low and high bytes of ``G`` (two 24x8 products)
    * - 12
@@ -201,7 +211,8 @@ Cycles are counted from the ``kb_cand_start`` cycle.
    * - 13
      - shift by ``t`` and overflow test
    * - 14
-     - rounding, clip, relaxed value, sign, zero masks and unsorting
+     - rounding, clip, relaxed value, sign, unsorting by the one-hot source
+       positions and the zero mask of unused bits
    * - 15
      - ``soft_llr_valid`` and ``soft_llr``
 
@@ -220,23 +231,26 @@ products), one 40-bit add, or one 40-bit shift with a short add behind it.
    * - Figure
      - Value
    * - Cells
-     - 56,265
+     - 62,744
    * - Registers
-     - 6,954
+     - 7,022
    * - Cell area
-     - 7,246 um2
+     - 7,852 um2
    * - Setup slack at 2,713 ps, layout estimate
-     - +5 ps
+     - +7 ps
    * - Latest path
-     - ``soft_gain_s1`` to ``soft_pp_lo_s2`` (partial products)
+     - ``kb_cand_path`` (distance of alternative C) to ``soft_acc0_q``
+   * - Latest path between registers
+     - ``soft_gain_s1`` to ``soft_pp_lo_s2`` (partial products), +10 ps
 
 Synthesis trades spare time for area, and its estimate for a build aimed at
 speed leaves about 1 ns to spare, so the small slack is not a limit of the
 pipeline. The figures come from the command of the synthesis target
-(``make synth``) with ``SYNTH_TOP=slv_soft``, run on the three ``slv_soft*.v``
-files only, with the three-way minimum of the column-0 bits in place. Before
-buffering, the latest path is the candidate distance input to the stored
-minima (-424 ps). The soft-output unit has not been laid out on its own.
+(``make synth``) with ``SYNTH_TOP=slv_soft``, with up to four candidates per
+cycle in the minima. Before buffering, the latest paths are the
+normalization constant into the first gain product (-275 ps) and a candidate
+distance input to the stored minima (-233 ps). The soft-output unit has not
+been laid out on its own.
 
 Checker
 -------
@@ -252,6 +266,14 @@ Checker
      - windows start at least 10 cycles apart
    * - ``a_best_valid``
      - slot 0 is valid in the first window cycle
+   * - ``a_perm_valid``
+     - at ``kb_cand_start``, ``soft_in_perm`` holds every real column once and
+       every position at or above ``2 x layers`` its own index
+   * - ``a_alt_form``
+     - a valid alternative slot holds at least one alternative. In each
+       alternative ``a0`` and ``a1`` are both zero or both not zero, an absent
+       one has distance 0, the third is absent in window cycle 9, and bits 78
+       and 79 of the slot are zero
    * - ``a_latency``
      - ``soft_llr_valid`` is high exactly ``SLV_SOFT_LAT`` cycles after each
        ``kb_cand_start`` and at no other time
@@ -281,11 +303,12 @@ appears exactly ``SLV_SOFT_LAT`` cycles after its window started.
      - Checks
      - Result
    * - ``soft_random_all_modes``
-     - 282 vectors: every layer count, modulation and order of the active
-       layers, random distances, paths, alternatives (with distances below
-       the best path's included) and invalid slots, windows back to back and
-       then with gaps, bit-exact against the model. At least a third of
-       the active LLRs must lie strictly inside the clip range.
+     - 282 vectors: every layer count, modulation and order of whole layers,
+       then random orders of the active real columns, random distances,
+       paths, alternatives in all three fields (with distances below the best
+       path's included) and invalid slots, windows back to back and then with
+       gaps, bit-exact against the model. At least a third of the active LLRs
+       must lie strictly inside the clip range.
      - pass
    * - ``soft_relaxed_clip``
      - lone best paths, and lists in which only one column varies, for every
@@ -309,6 +332,13 @@ appears exactly ``SLV_SOFT_LAT`` cycles after its window started.
      - reset for two cycles inside a window, with one more vector in the tail.
        Both are dropped, earlier vectors are delivered, and windows starting in
        the first cycle after reset and later are bit-exact.
+     - pass
+   * - ``soft_alternatives_split_columns``
+     - 12 windows with alternatives in all three fields and the in-phase and
+       quadrature columns of every layer at scattered sorted positions,
+       bit-exact against the model and with the signs of plain max-log. At
+       least one LLR of real columns 2 to 7 must change when the alternatives
+       are left out.
      - pass
    * - ``soft_zero_gain``
      - 24 vectors over all modulations, 16 of them with a zero gain product

@@ -16,10 +16,15 @@ FLIP_BITS = 4
 WINDOW_CYCLES = 10
 DISCARD_CYCLES = 7
 
-# window slot and position within it of the alternative flipping b0, b2, b4, b6
-FLIP_PLACES = ((15, 0), (17, 0), (19, 0), (19, 1))
-ALT_SYM2_LSB = PAM_W
-ALT_PED2_LSB = 2 * PAM_W
+# window slot and field (A, B, C) of the alternative flipping PAM bit t of real column 0 and 1
+ALT_PLACES = (((15, 0), (15, 1), (15, 2), (17, 0)),
+              ((17, 1), (17, 2), (19, 0), (19, 1)))
+ALT_FIELDS = 3
+ALT_COLUMNS = (0, 1)
+# fields of an alternative slot: a0 and a1 in the path word, distance of A on the distance port
+ALT_A0_LSB = (0, 10, 44)
+ALT_A1_LSB = tuple(lsb + PAM_W for lsb in ALT_A0_LSB)
+ALT_PED_LSB = (None, 20, 54)
 
 
 def pam_points(mod):
@@ -156,15 +161,60 @@ def kbest_trace(r, z, layers, mod):
     return trace
 
 
-def kbest_vector(r, z, layers, mod):
-    """The 20 candidate window slots (slot = 2*cycle + lane) as (path, ped) or None."""
+def first_flips(children, ref_sym, mod):
+    """Per PAM bit t, the first (symbol, key) of a child list whose bit t differs from ref_sym's, or None."""
+    flips = []
+    for t in range(FLIP_BITS):
+        found = None
+        if t <= mod:
+            for sym, key in children:
+                if pam_bit(sym, mod, t) != pam_bit(ref_sym, mod, t):
+                    found = (sym, key)
+                    break
+        flips.append(found)
+    return flips
+
+
+def last_level_alternatives(trace, mod, r):
+    """Alternatives (a0, a1, ped) by real column (0, 1) and PAM bit, None where there is none."""
+    q = pam_points(mod)
+    survivors, _, children, _ = trace[1]
+    best, best_tag = survivors[0]
+
+    # column 0, the best parent's children
+    column0 = [None if flip is None else (flip[0], best.syms[1], flip[1])
+               for flip in first_flips(children[best_tag][1:], best.syms[0], mod)]
+
+    # column 1, the grandparent's children, each completed by its first child at column 0
+    level2_survivors, _, level2_children, level2_parents = trace[2]
+    grand_tag = level2_survivors[best_tag][1]
+    grandparent = level2_parents[grand_tag]
+    column1 = []
+    for flip in first_flips(level2_children[grand_tag], best.syms[1], mod):
+        if flip is None:
+            column1.append(None)
+            continue
+        a1, key = flip
+        parent = extend(grandparent, 1, a1, key, r)
+        a0, ped = expand(parent, 0, False, q, r)[0]
+        column1.append((a0, a1, ped))
+    return column0, column1
+
+
+def kbest_vector(r, z, layers, mod, alternative_columns=ALT_COLUMNS):
+    """The 20 candidate window slots (slot = 2*cycle + lane).
+
+    A path slot is (path, ped) or None. An alternative slot is None or a tuple of
+    ALT_FIELDS entries, each (a0, a1, ped) or None. alternative_columns leaves out
+    the alternatives of the other columns, for comparisons against the search without them.
+    """
     r = [[int(v) for v in row] for row in r]
     z = [int(v) for v in z]
     trace = kbest_trace(r, z, layers, mod)
     slots = [None] * (2 * WINDOW_CYCLES)
 
     # lane 0, survivors of the last level in pop order
-    survivors, _, children, parents = trace[1]
+    survivors = trace[1][0]
     for c, s in enumerate(survivors):
         if s is not None:
             slots[2 * c] = (list(s[0].syms), s[0].ped)
@@ -177,32 +227,26 @@ def kbest_vector(r, z, layers, mod):
             full = complete(discarded, level, layers, mod, r)
             slots[2 * c + 1] = (list(full.syms), full.ped)
 
-    # lane 1, cycles 7..9, best parent's children that flip b0, b2, b4, b6 of column 0
-    best_tag = survivors[0][1]
-    lst = children[best_tag]
-    alternatives = {}
-    for t in range(FLIP_BITS):
-        if t > mod:
+    # lane 1, cycles 7..9, last-level alternatives
+    fields = {index: [None] * ALT_FIELDS for index in alternative_slots()}
+    for column, flips in zip(ALT_COLUMNS, last_level_alternatives(trace, mod, r)):
+        if column not in alternative_columns:
             continue
-        ref = pam_bit(lst[0][0], mod, t)
-        for sym, key in lst[1:]:
-            if pam_bit(sym, mod, t) != ref:
-                alternatives[FLIP_PLACES[t]] = (sym, key)
-                break
-    for index in alternative_slots():
-        pair = (alternatives.get((index, 0)), alternatives.get((index, 1)))
-        slots[index] = None if pair == (None, None) else pair
+        for (index, position), alt in zip(ALT_PLACES[column], flips):
+            fields[index][position] = alt
+    for index, entries in fields.items():
+        slots[index] = None if entries == [None] * ALT_FIELDS else tuple(entries)
     return slots
 
 
 def alternative_slots():
     """Window slots (2*cycle + lane) that carry last-level alternatives instead of a path."""
-    return sorted({index for index, _ in FLIP_PLACES})
+    return sorted({index for places in ALT_PLACES for index, _ in places})
 
 
-def alternative_path(best_path, sym):
-    """Full path that an alternative stands for: the best path with real column 0 replaced."""
-    return [sym] + list(best_path[1:])
+def alternative_path(best_path, alternative):
+    """Full path that an alternative (a0, a1, ped) stands for: the best path with real columns 0 and 1 replaced."""
+    return [alternative[0], alternative[1]] + list(best_path[2:])
 
 
 def slot_word(index, slot):
@@ -211,15 +255,18 @@ def slot_word(index, slot):
         return 0, 0, 0
     mask = (1 << PAM_W) - 1
     if index in alternative_slots():
-        first, second = slot
         bits = 0
         ped = 0
-        if first is not None:
-            bits |= first[0] & mask
-            ped = first[1]
-        if second is not None:
-            bits |= (second[0] & mask) << ALT_SYM2_LSB
-            bits |= second[1] << ALT_PED2_LSB
+        for position, alt in enumerate(slot):
+            if alt is None:
+                continue
+            a0, a1, alt_ped = alt
+            bits |= (a0 & mask) << ALT_A0_LSB[position]
+            bits |= (a1 & mask) << ALT_A1_LSB[position]
+            if ALT_PED_LSB[position] is None:
+                ped = alt_ped
+            else:
+                bits |= alt_ped << ALT_PED_LSB[position]
         return 1, bits, ped
     path, ped = slot
     bits = 0
@@ -238,12 +285,15 @@ def slot_from_word(index, valid, bits, ped):
         return value - (1 << PAM_W) if value >> (PAM_W - 1) else value
 
     if index in alternative_slots():
-        first_sym = symbol(bits)
-        second_sym = symbol(bits >> ALT_SYM2_LSB)
-        second_ped = (bits >> ALT_PED2_LSB) & ((1 << PED_W) - 1)
-        first = (first_sym, ped) if first_sym else None
-        second = (second_sym, second_ped) if second_sym else None
-        return (first, second)
+        entries = []
+        for position in range(ALT_FIELDS):
+            a0 = symbol(bits >> ALT_A0_LSB[position])
+            a1 = symbol(bits >> ALT_A1_LSB[position])
+            lsb = ALT_PED_LSB[position]
+            alt_ped = ped if lsb is None else (bits >> lsb) & ((1 << PED_W) - 1)
+            # column 0 is never idle, so a present alternative has an odd a0
+            entries.append((a0, a1, alt_ped) if a0 else None)
+        return tuple(entries)
     return ([symbol(bits >> (j * PAM_W)) for j in range(LEVELS)], ped)
 
 

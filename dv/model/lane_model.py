@@ -1,20 +1,21 @@
 """Bit-exact model of one detection lane: sorted QR, K-best search and soft output."""
 
-from model import soft_model
+from model import kbest_model, soft_model
 
 
-def lane_tile(h, y, layers, mod, scale, nrec, erase):
+def lane_tile(h, y, layers, mod, scale, nrec, erase, alternative_columns=kbest_model.ALT_COLUMNS):
     """Four lists of 32 internal LLRs (index l*8+b), one per vector of the tile.
 
     h and y are passed to the QR model unchanged (complex integer codes, H as
     4 receive antennas x 4 layers, y as 4 vectors x 4 antennas). scale and nrec
-    are the descriptor codes.
+    are the descriptor codes. alternative_columns limits the last-level
+    alternatives to those columns, for comparisons against the search without them.
     """
-    from model import kbest_model, qr_model
+    from model import qr_model
 
     r, z, perm = qr_model.qr_tile(h, y, layers, mod)
     out = []
     for v in range(4):
-        cands = kbest_model.kbest_vector(r, z[v], layers, mod)
+        cands = kbest_model.kbest_vector(r, z[v], layers, mod, alternative_columns)
         out.append(soft_model.soft_vector(cands, layers, mod, scale, nrec, erase, perm))
     return out

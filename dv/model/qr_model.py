@@ -26,6 +26,7 @@ NUM_ANT = 4
 NUM_LAYER = 4
 NUM_VEC = 4
 REAL_LEVELS = 8
+PERM_FIELD_W = 3
 
 ITERATIONS = 8
 WORK_W = 25
@@ -337,10 +338,22 @@ def qr_batch(h, y, layers, mod, iterations=ITERATIONS, correction=True, work_fra
     return r, z, perm
 
 
+def real_perm(layer_order):
+    """Original real column at each sorted real position, from the original layer at each sorted position.
+
+    Position 2p holds the in-phase column 2L and position 2p+1 the quadrature
+    column 2L+1 of the layer L at sorted position p.
+    """
+    columns = []
+    for layer in layer_order:
+        columns += [2 * int(layer), 2 * int(layer) + 1]
+    return columns
+
+
 def qr_tile(h, y, layers, mod):
-    """One tile: returns r (8, 8), z (4, 8) codes and perm, a list of 4 original layers."""
+    """One tile: returns r (8, 8), z (4, 8) codes and perm, the original real column of each of 8 sorted positions."""
     r, z, perm = qr_batch(h, y, layers, mod)
-    return r[0], z[0], [int(p) for p in perm[0]]
+    return r[0], z[0], real_perm(perm[0])
 
 
 def _pack(re, im, positions):
@@ -383,8 +396,9 @@ def unpack_z(bus):
 
 
 def unpack_perm(bus):
-    """Original layer at each sorted position from the 8-bit permutation bus."""
-    return [(int(bus) >> (2 * p)) & 3 for p in range(NUM_LAYER)]
+    """Original real column at each sorted real position from the 24-bit permutation bus."""
+    mask = (1 << PERM_FIELD_W) - 1
+    return [(int(bus) >> (PERM_FIELD_W * j)) & mask for j in range(REAL_LEVELS)]
 
 
 def pack_r(r):
@@ -402,4 +416,4 @@ def pack_z(z):
 
 
 def pack_perm(perm):
-    return sum(int(layer) << (2 * p) for p, layer in enumerate(perm))
+    return sum(int(column) << (PERM_FIELD_W * j) for j, column in enumerate(perm))

@@ -3,8 +3,11 @@
 from model import kbest_model
 
 LAYERS = 4
+LEVELS = 2 * LAYERS
 BITS_MAX = 8
+COLUMN_BITS = BITS_MAX // 2
 LLR_N = LAYERS * BITS_MAX
+PERM_FIELD_W = 3
 LLR_MAX = 4095
 PED_W = 24
 NREC_MANT_W = 16
@@ -44,9 +47,9 @@ def nrec_code(mant, exp):
 
 
 def pam_bits(a, mod):
-    """NR bits carried by one PAM value: [b0, b2, b4, b6] for in-phase, [b1, b3, ...] for quadrature."""
+    """PAM bits t = 0..3 of one value, NR bits b = 2t (in-phase) or 2t+1 (quadrature), 0 beyond the modulation."""
     m = bits_per_component(mod)
-    bits = [0] * 4
+    bits = [0] * COLUMN_BITS
     bits[0] = 1 if a < 0 else 0
     t = abs(a)
     for k in range(1, m):
@@ -56,14 +59,18 @@ def pam_bits(a, mod):
     return bits
 
 
-def path_bits(path, mod):
-    """Bits of a path by sorted position p and NR bit b, index p*8+b (0 for unused bits)."""
+def column_bits(path, mod):
+    """PAM bits of a path by sorted real position j and PAM bit t, index j*4+t (0 for unused bits)."""
     m = bits_per_component(mod)
-    out = [0] * LLR_N
-    for p in range(LAYERS):
-        for b in range(2 * m):
-            out[p * BITS_MAX + b] = pam_bits(path[2 * p + (b & 1)], mod)[b >> 1]
+    out = [0] * (LEVELS * COLUMN_BITS)
+    for j in range(LEVELS):
+        out[j * COLUMN_BITS:j * COLUMN_BITS + m] = pam_bits(path[j], mod)[:m]
     return out
+
+
+def output_index(column, t):
+    """Index l*8+b of PAM bit t of original real column `column` in the LLR list."""
+    return (column // 2) * BITS_MAX + 2 * t + column % 2
 
 
 def gain(mod, scale, nrec):
@@ -101,83 +108,89 @@ def scale_magnitude(mag, g_mant, t):
 
 
 def decode_perm(perm):
+    """Original real column at each sorted real position, from the 24-bit code or a list of 8."""
     if isinstance(perm, int):
-        return [(perm >> (2 * p)) & 3 for p in range(LAYERS)]
+        mask = (1 << PERM_FIELD_W) - 1
+        return [(perm >> (PERM_FIELD_W * j)) & mask for j in range(LEVELS)]
     return [int(x) for x in perm]
 
 
 def encode_perm(perm):
     code = 0
-    for p, layer in enumerate(perm):
-        code |= (int(layer) & 3) << (2 * p)
+    for j, column in enumerate(perm):
+        code |= (int(column) & ((1 << PERM_FIELD_W) - 1)) << (PERM_FIELD_W * j)
     return code
 
 
-def min_distances(cands, mod):
-    """Smallest PED with each bit at 0 and at 1, None where no candidate has that value.
-
-    An alternative counts only for the in-phase bits of sorted position 0 (index 2k).
-    """
-    d0 = [None] * LLR_N
-    d1 = [None] * LLR_N
-
-    def take(i, bit, ped):
-        table = d1 if bit else d0
-        if table[i] is None or ped < table[i]:
-            table[i] = ped
-
+def candidate_paths(cands):
+    """Every candidate of a window as (path, ped), alternatives as the full paths they stand for."""
     alternative_slots = kbest_model.alternative_slots()
+    best = cands[0][0]
     for index, cand in enumerate(cands):
         if cand is None:
             continue
         if index in alternative_slots:
             for alternative in cand:
-                if alternative is None:
-                    continue
-                sym, ped = alternative
-                for k, bit in enumerate(pam_bits(sym, mod)[:bits_per_component(mod)]):
-                    take(2 * k, bit, ped)
+                if alternative is not None:
+                    yield kbest_model.alternative_path(best, alternative), alternative[2]
             continue
-        path, ped = cand
-        for i, bit in enumerate(path_bits(path, mod)):
-            take(i, bit, ped)
+        yield cand
+
+
+def min_distances(cands, mod):
+    """Smallest PED with each bit at 0 and at 1, index j*4+t, None where no candidate has that value.
+
+    Every candidate, alternatives included, takes part in the minima of every bit.
+    """
+    d0 = [None] * (LEVELS * COLUMN_BITS)
+    d1 = [None] * (LEVELS * COLUMN_BITS)
+    for path, ped in candidate_paths(cands):
+        for i, bit in enumerate(column_bits(path, mod)):
+            table = d1 if bit else d0
+            if table[i] is None or ped < table[i]:
+                table[i] = ped
     return d0, d1
+
+
+def sorted_llrs(cands, layers, mod, scale, nrec):
+    """LLRs by sorted real position j and PAM bit t, index j*4+t, before the permutation is undone."""
+    m = bits_per_component(mod)
+    best_bits = column_bits(cands[0][0], mod)
+    d0, d1 = min_distances(cands, mod)
+    g_mant, t_shift = gain(mod, scale, nrec)
+    llr = [0] * (LEVELS * COLUMN_BITS)
+    for j in range(2 * layers):
+        for t in range(m):
+            i = j * COLUMN_BITS + t
+            if d0[i] is None or d1[i] is None:
+                llr[i] = -LLR_MAX if best_bits[i] else LLR_MAX
+                continue
+            diff = d1[i] - d0[i]
+            mag = scale_magnitude(abs(diff), g_mant, t_shift)
+            llr[i] = -mag if diff < 0 else mag
+    return llr
 
 
 def soft_vector(cands, layers, mod, scale, nrec, erase, perm):
     """32 internal LLRs (index l*8+b, original layer l) of one candidate window.
 
-    cands holds the 20 window slots in order, each (path, ped) or None, and in
-    the alternative slots a pair of (symbol, ped) or None. Slot 0 is the best path.
+    cands holds the 20 window slots in order, each (path, ped) or None, and in the
+    alternative slots a tuple of (a0, a1, ped) or None. Slot 0 is the best path.
+    perm gives the original real column of each sorted real position.
     """
     out = [0] * LLR_N
     if erase:
         return out
-    m = bits_per_component(mod)
-    best_bits = path_bits(cands[0][0], mod)
-    d0, d1 = min_distances(cands, mod)
-    g_mant, t = gain(mod, scale, nrec)
+    llr = sorted_llrs(cands, layers, mod, scale, nrec)
+    columns = decode_perm(perm)
 
-    sorted_llr = [0] * LLR_N
-    for p in range(LAYERS):
-        if p >= layers:
+    # original real column q takes the lowest sorted position that holds it
+    for column in range(2 * layers):
+        if column not in columns:
             continue
-        for b in range(2 * m):
-            i = p * BITS_MAX + b
-            if d0[i] is None or d1[i] is None:
-                sorted_llr[i] = -LLR_MAX if best_bits[i] else LLR_MAX
-                continue
-            diff = d1[i] - d0[i]
-            mag = scale_magnitude(abs(diff), g_mant, t)
-            sorted_llr[i] = -mag if diff < 0 else mag
-
-    order = decode_perm(perm)
-    for layer in range(LAYERS):
-        if layer >= layers:
+        j = columns.index(column)
+        if j >= 2 * layers:
             continue
-        for p in range(LAYERS):
-            if order[p] == layer:
-                out[layer * BITS_MAX:(layer + 1) * BITS_MAX] = sorted_llr[p * BITS_MAX:(p + 1) * BITS_MAX]
-                break
+        for t in range(bits_per_component(mod)):
+            out[output_index(column, t)] = llr[j * COLUMN_BITS + t]
     return out
-

@@ -5,8 +5,10 @@ module slv_lane_chk #(
     rst_n,
     lane_start,
     qr_out_valid,
+    qr_out_perm,
     kb_in_valid,
     kb_cand_start,
+    soft_in_perm,
     lane_st_pop,
     lane_llr_valid,
     lane_st_valid
@@ -20,8 +22,10 @@ module slv_lane_chk #(
   input wire rst_n;
   input wire lane_start;
   input wire qr_out_valid;
+  input wire [SLV_PERM_W-1:0] qr_out_perm;
   input wire kb_in_valid;
   input wire kb_cand_start;
+  input wire [SLV_PERM_W-1:0] soft_in_perm;
   input wire lane_st_pop;
   input wire lane_llr_valid;
   input wire lane_st_valid;
@@ -69,6 +73,25 @@ module slv_lane_chk #(
     end
   end
 
+  // permutations from the qr, held until the tile's fourth window
+  logic [SLV_PERM_W-1:0] chk_perm_q[$];
+  logic chk_perm_match;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_perm_q.delete();
+    end else begin
+      if (kb_cand_start && chk_win_vec == 2'd3 && chk_perm_q.size() > 0) begin
+        void'(chk_perm_q.pop_front());
+      end
+      if (qr_out_valid) chk_perm_q.push_back(qr_out_perm);
+    end
+  end
+
+  always_comb begin
+    chk_perm_match = chk_perm_q.size() > 0 && chk_perm_q[0] == soft_in_perm;
+  end
+
   function automatic logic started(int unsigned lat);
     return chk_start_d[lat-1];
   endfunction
@@ -89,6 +112,9 @@ module slv_lane_chk #(
 
   a_pop_after_windows :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) lane_st_pop |-> chk_held > chk_soft_held);
+
+  a_soft_perm :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) kb_cand_start |-> chk_perm_match);
 
   // fixed schedule from lane start
   a_qr_time :
@@ -128,8 +154,10 @@ bind slv_lane slv_lane_chk #(
     .rst_n         (rst_n),
     .lane_start    (lane_start),
     .qr_out_valid  (qr_out_valid),
+    .qr_out_perm   (qr_out_perm),
     .kb_in_valid   (kb_in_valid),
     .kb_cand_start (kb_cand_start),
+    .soft_in_perm  (lane_perm_q[lane_soft_ptr_q]),
     .lane_st_pop   (lane_st_pop),
     .lane_llr_valid(lane_llr_valid),
     .lane_st_valid (lane_st_valid)

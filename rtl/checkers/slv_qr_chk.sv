@@ -24,6 +24,8 @@ module slv_qr_chk (
   input wire [SLV_Z_TILE_W-1:0] qr_out_z;
   input wire [SLV_PERM_W-1:0] qr_out_perm;
 
+  localparam COL_W = SLV_PERM_W / SLV_REAL_LEVELS;
+
   // checks start at the first reset
   wire chk_armed;
 
@@ -36,8 +38,8 @@ module slv_qr_chk (
 
   wire [SLV_REAL_LEVELS-1:0] chk_diag_negative;
   wire [SLV_REAL_LEVELS*SLV_REAL_LEVELS-1:0] chk_lower_nonzero;
-  wire [SLV_NUM_LAYER-1:0] chk_layer_seen;
-  wire [SLV_NUM_LAYER-1:0] chk_inactive_moved;
+  logic [SLV_REAL_LEVELS-1:0] chk_column_once;
+  wire [SLV_REAL_LEVELS-1:0] chk_inactive_moved;
   reg [SLV_QR_LAT-1:0] chk_in_history;
   reg [SLV_LAYERS_W-1:0] chk_layers_history[0:SLV_QR_LAT-1];
   integer stage;
@@ -60,18 +62,26 @@ module slv_qr_chk (
     end
   endgenerate
 
-  // every original layer appears once in the permutation
-  generate
-    for (col = 0; col < SLV_NUM_LAYER; col = col + 1) begin : g_layer
-      assign chk_layer_seen[col] = (qr_out_perm[1:0] == col) || (qr_out_perm[3:2] == col) ||
-          (qr_out_perm[5:4] == col) || (qr_out_perm[7:6] == col);
-    end
-  endgenerate
+  // every original real column appears exactly once
+  int chk_column_count[SLV_REAL_LEVELS];
 
-  // inactive layers keep their own position
+  always_comb begin
+    for (int column = 0; column < SLV_REAL_LEVELS; column++) begin
+      chk_column_count[column] = 0;
+      for (int position = 0; position < SLV_REAL_LEVELS; position++) begin
+        if (int'(qr_out_perm[position*COL_W+:COL_W]) == column) begin
+          chk_column_count[column]++;
+        end
+      end
+      chk_column_once[column] = chk_column_count[column] == 1;
+    end
+  end
+
+  // inactive real positions keep their own index
   generate
-    for (col = 0; col < SLV_NUM_LAYER; col = col + 1) begin : g_inactive
-      assign chk_inactive_moved[col] = (col >= chk_layers_history[SLV_QR_LAT-1]) && (qr_out_perm[col*2+:2] != col);
+    for (col = 0; col < SLV_REAL_LEVELS; col = col + 1) begin : g_inactive
+      assign chk_inactive_moved[col] = (col >= 2 * chk_layers_history[SLV_QR_LAT-1]) &&
+          (qr_out_perm[col*COL_W+:COL_W] != col);
     end
   endgenerate
 
@@ -108,7 +118,7 @@ module slv_qr_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) qr_out_valid |-> chk_lower_nonzero == 0);
 
   a_perm_complete :
-  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) qr_out_valid |-> &chk_layer_seen);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) qr_out_valid |-> &chk_column_once);
 
   a_perm_inactive :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) qr_out_valid |-> chk_inactive_moved == 0);

@@ -17,6 +17,7 @@ localparam SLV_KB_PIDX_W = 4;
 localparam SLV_KB_CHILDREN = 11;
 localparam SLV_KB_SYMS_W = SLV_KB_CHILDREN * SLV_PAM_W;
 localparam SLV_KB_KEYS_W = (SLV_KB_CHILDREN - 1) * SLV_PED_W;
+localparam SLV_KB_LIST_KEYS_W = SLV_KB_CHILDREN * SLV_PED_W;
 localparam SLV_KB_LEFT_W = 4;
 localparam SLV_KB_TAG_W = 4;
 localparam [SLV_PED_W-1:0] SLV_KB_PED_MAX = {SLV_PED_W{1'b1}};
@@ -34,10 +35,22 @@ localparam SLV_KB_SLICE = 27;
 localparam SLV_KB_FLIP_BITS = 4;
 localparam SLV_KB_DISC_CYCLES = 7;
 localparam SLV_KB_COMPL_DLY = 10;
+localparam SLV_KB_COMPL_LAT = 4;
+localparam SLV_KB_ALT_TL0 = SLV_KB_L6_A0 + 5 * SLV_KB_LEVEL_PERIOD;
+localparam SLV_KB_ALT_TL_LEN = SLV_KB_LEVEL_PERIOD + 1 + SLV_KB_COMPL_LAT + SLV_KB_FLIP_BITS;
 
-// alternative slot: first symbol at 0, second symbol and distance above it, first distance in the ped field
-localparam SLV_KB_ALT_SYM2_LSB = SLV_PAM_W;
-localparam SLV_KB_ALT_PED2_LSB = 2 * SLV_PAM_W;
+// alternative slot: first alternative's symbols at 0 and its distance in the ped field,
+// the second and third as column-0 symbol, column-1 symbol and distance above them
+localparam SLV_KB_ALT_W = 2 * SLV_PAM_W + SLV_PED_W;
+localparam SLV_KB_ALT_PER_SLOT = 3;
+localparam SLV_KB_ALT_N = 2 * SLV_KB_FLIP_BITS;
+localparam SLV_KB_ALT_B_LSB = 2 * SLV_PAM_W;
+localparam SLV_KB_ALT_C_LSB = SLV_KB_ALT_B_LSB + SLV_KB_ALT_W;
+localparam SLV_KB_ALT_PAD_LSB = SLV_KB_ALT_C_LSB + SLV_KB_ALT_W;
+
+// slot 1 of the candidate bus is widened to hold three alternatives, a path takes its low bits
+localparam SLV_KB_ALT_WORD_W = 2 * SLV_PATH_W;
+localparam SLV_KB_CAND_PATH_W = SLV_PATH_W + SLV_KB_ALT_WORD_W;
 
 /* verilator lint_on UNUSEDPARAM */
 

@@ -20,7 +20,6 @@ module slv_kbest (
 
   localparam TLF = SLV_KB_TL_FIELDS;
   localparam ROOT_SPAN = SLV_KB_ROOT_DISC + 1;
-  localparam LAST_POP = SLV_KB_L6_A0 + 5 * SLV_KB_LEVEL_PERIOD + SLV_KB_LEVEL_PERIOD;
   localparam WIN_LOAD = SLV_KB_LAT - 1;
 
   input wire clk;
@@ -33,7 +32,7 @@ module slv_kbest (
   input wire [SLV_MOD_W-1:0] kb_in_mod;
   output wire kb_cand_start;
   output wire [SLV_CAND_PER_CYCLE-1:0] kb_cand_valid;
-  output wire [SLV_CAND_PER_CYCLE*SLV_PATH_W-1:0] kb_cand_path;
+  output wire [SLV_KB_CAND_PATH_W-1:0] kb_cand_path;
   output wire [SLV_CAND_PER_CYCLE*SLV_PED_W-1:0] kb_cand_ped;
 
   // vector schedule: valid, first, sorter bank and tile parity per cycle since entry
@@ -112,6 +111,11 @@ module slv_kbest (
   wire [SLV_KB_SYMS_W-1:0] kb_head_syms[1:7];
   wire [SLV_KB_KEYS_W-1:0] kb_head_keys[1:7];
   wire [SLV_KB_LEFT_W-1:0] kb_head_left[1:7];
+  wire [SLV_KB_TAG_W-1:0] kb_head_tag[1:7];
+  wire [SLV_KB_C_W-1:0] kb_head_c0[1:7];
+  wire [SLV_KB_SYMS_W-1:0] kb_list_syms[1:7];
+  wire [SLV_KB_LIST_KEYS_W-1:0] kb_list_keys[1:7];
+  wire [SLV_KB_LEFT_W-1:0] kb_list_left[1:7];
 
   slv_kbest_root u_root (
       .clk          (clk),
@@ -193,6 +197,11 @@ module slv_kbest (
           .lv_head_syms (kb_head_syms[l]),
           .lv_head_keys (kb_head_keys[l]),
           .lv_head_left (kb_head_left[l]),
+          .lv_head_tag  (kb_head_tag[l]),
+          .lv_head_c0   (kb_head_c0[l]),
+          .lv_list_syms (kb_list_syms[l]),
+          .lv_list_keys (kb_list_keys[l]),
+          .lv_list_left (kb_list_left[l]),
           .lv_cst_r     (kb_cst_r[l]),
           .lv_cst_dt    (kb_cst_dt[l]),
           .lv_cst_layers(kb_cst_layers[l]),
@@ -330,69 +339,6 @@ module slv_kbest (
     end
   endgenerate
 
-  // last-level children of the best parent that flip b0, b2, b4 and b6
-  reg [SLV_KB_SYMS_W-1:0] kb_flip_syms_q;
-  reg [SLV_KB_KEYS_W-1:0] kb_flip_keys_q;
-  reg [SLV_KB_LEFT_W-1:0] kb_flip_left_q;
-  reg [SLV_MOD_W-1:0] kb_flip_mod_q;
-  reg [SLV_KB_FLIP_BITS-1:0] kb_flip_valid_q;
-  reg [SLV_PED_W-1:0] kb_flip_ped_q[0:SLV_KB_FLIP_BITS-1];
-  reg [SLV_PAM_W-1:0] kb_flip_sym_q[0:SLV_KB_FLIP_BITS-1];
-  wire kb_flip_take;
-  wire kb_flip_tpar;
-
-  assign kb_flip_take = kb_tl[LAST_POP*TLF];
-  assign kb_flip_tpar = kb_tl[LAST_POP*TLF+3];
-
-  always @(posedge clk) begin
-    if (kb_flip_take) begin
-      kb_flip_syms_q <= kb_head_syms[1];
-      kb_flip_keys_q <= kb_head_keys[1];
-      kb_flip_left_q <= kb_head_left[1];
-      kb_flip_mod_q  <= (kb_flip_tpar ? kb_cst_mod[1][SLV_MOD_W+:SLV_MOD_W] : kb_cst_mod[1][0+:SLV_MOD_W]);
-    end
-  end
-
-  integer f;
-  integer m;
-  reg [SLV_KB_FLIP_BITS-1:0] kb_flip_found;
-  reg [SLV_PAM_W-1:0] kb_flip_sym[0:SLV_KB_FLIP_BITS-1];
-  reg [SLV_PED_W-1:0] kb_flip_ped[0:SLV_KB_FLIP_BITS-1];
-
-  always @(*) begin
-    for (f = 0; f < SLV_KB_FLIP_BITS; f = f + 1) begin
-      kb_flip_found[f] = 1'b0;
-      kb_flip_sym[f]   = {SLV_PAM_W{1'b0}};
-      kb_flip_ped[f]   = {SLV_PED_W{1'b0}};
-      for (m = SLV_KB_CHILDREN - 1; m >= 1; m = m - 1) begin
-        if (m <= kb_flip_left_q && f <= kb_flip_mod_q && kb_pam_bit(
-                kb_flip_syms_q[m*SLV_PAM_W+:SLV_PAM_W], kb_flip_mod_q, f
-            ) != kb_pam_bit(
-                kb_flip_syms_q[0+:SLV_PAM_W], kb_flip_mod_q, f
-            )) begin
-          kb_flip_found[f] = 1'b1;
-          kb_flip_sym[f]   = kb_flip_syms_q[m*SLV_PAM_W+:SLV_PAM_W];
-          kb_flip_ped[f]   = kb_flip_keys_q[(m-1)*SLV_PED_W+:SLV_PED_W];
-        end
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      kb_flip_valid_q <= {SLV_KB_FLIP_BITS{1'b0}};
-    end else begin
-      kb_flip_valid_q <= kb_flip_found;
-    end
-  end
-
-  always @(posedge clk) begin
-    for (f = 0; f < SLV_KB_FLIP_BITS; f = f + 1) begin
-      kb_flip_ped_q[f] <= kb_flip_ped[f];
-      kb_flip_sym_q[f] <= kb_flip_sym[f];
-    end
-  end
-
   // candidate window
   reg kb_win_on;
   reg [3:0] kb_win_cycle;
@@ -409,41 +355,52 @@ module slv_kbest (
   end
 
   reg [SLV_CAND_PER_CYCLE-1:0] kb_out_valid_q;
-  reg [SLV_CAND_PER_CYCLE*SLV_PATH_W-1:0] kb_out_path_q;
+  reg [SLV_KB_CAND_PATH_W-1:0] kb_out_path_q;
   reg [SLV_CAND_PER_CYCLE*SLV_PED_W-1:0] kb_out_ped_q;
   reg kb_lane1_valid;
-  reg [SLV_PATH_W-1:0] kb_lane1_path;
+  reg [SLV_KB_ALT_WORD_W-1:0] kb_lane1_path;
   reg [SLV_PED_W-1:0] kb_lane1_ped;
 
-  // alternatives, the last window cycle carries b6 as the second of a pair
-  localparam ALT_SECOND = SLV_KB_FLIP_BITS - 1;
-  localparam ALT_PAD_W = SLV_PATH_W - SLV_KB_ALT_PED2_LSB - SLV_PED_W;
+  // counter-hypotheses of columns 0 and 1
+  wire kb_alt_valid;
+  wire [SLV_KB_ALT_WORD_W-1:0] kb_alt_path;
+  wire [SLV_PED_W-1:0] kb_alt_ped;
 
-  reg [1:0] kb_flip_pick;
-  reg kb_alt_pair;
-  reg [SLV_PATH_W-1:0] kb_alt_path;
+  slv_kbest_alt u_alt (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .al_tl        (kb_tl[SLV_KB_ALT_TL0*TLF+:SLV_KB_ALT_TL_LEN*TLF]),
+      .al_l2_sym    (kb_head_syms[2][0+:SLV_PAM_W]),
+      .al_l2_syms   (kb_list_syms[2]),
+      .al_l2_keys   (kb_list_keys[2]),
+      .al_l2_left   (kb_list_left[2]),
+      .al_l2_c0     (kb_head_c0[2]),
+      .al_l2_r      (kb_cst_r[2]),
+      .al_l2_mod    (kb_cst_mod[2]),
+      .al_l1_tag    (kb_head_tag[1]),
+      .al_l1_syms   (kb_head_syms[1]),
+      .al_l1_keys   (kb_head_keys[1]),
+      .al_l1_left   (kb_head_left[1]),
+      .al_l1_r      (kb_cst_r[1]),
+      .al_l1_dt     (kb_cst_dt[1]),
+      .al_l1_layers (kb_cst_layers[1]),
+      .al_l1_mod    (kb_cst_mod[1]),
+      .al_best_path (kb_sel_path[1]),
+      .al_win_cycle (kb_win_cycle),
+      .al_slot_valid(kb_alt_valid),
+      .al_slot_path (kb_alt_path),
+      .al_slot_ped  (kb_alt_ped)
+  );
 
   always @(*) begin
-    case (kb_win_cycle)
-      4'd7: kb_flip_pick = 2'd0;
-      4'd8: kb_flip_pick = 2'd1;
-      default: kb_flip_pick = 2'd2;
-    endcase
-    kb_alt_pair = kb_flip_pick == 2'd2;
-    kb_alt_path = {
-      {ALT_PAD_W{1'b0}},
-      kb_flip_ped_q[ALT_SECOND] & {SLV_PED_W{kb_alt_pair}},
-      kb_flip_sym_q[ALT_SECOND] & {SLV_PAM_W{kb_alt_pair}},
-      kb_flip_sym_q[kb_flip_pick]
-    };
     if (kb_win_cycle < SLV_KB_DISC_CYCLES) begin
       kb_lane1_valid = kb_co_valid[1];
-      kb_lane1_path  = kb_co_path[1];
+      kb_lane1_path  = {{(SLV_KB_ALT_WORD_W - SLV_PATH_W) {1'b0}}, kb_co_path[1]};
       kb_lane1_ped   = kb_co_ped[1];
     end else begin
-      kb_lane1_valid = kb_flip_valid_q[kb_flip_pick] | (kb_alt_pair & kb_flip_valid_q[ALT_SECOND]);
+      kb_lane1_valid = kb_alt_valid;
       kb_lane1_path  = kb_alt_path;
-      kb_lane1_ped   = kb_flip_ped_q[kb_flip_pick];
+      kb_lane1_ped   = kb_alt_ped;
     end
   end
 
@@ -458,7 +415,7 @@ module slv_kbest (
   // idle slots carry zeros
   always @(posedge clk) begin
     kb_out_path_q <= {
-      kb_lane1_path & {SLV_PATH_W{kb_win_on & kb_lane1_valid}},
+      kb_lane1_path & {SLV_KB_ALT_WORD_W{kb_win_on & kb_lane1_valid}},
       kb_sel_path[1] & {SLV_PATH_W{kb_win_on & kb_sel_valid[1]}}
     };
     kb_out_ped_q <= {

@@ -26,6 +26,11 @@ module slv_kbest_level (
     lv_head_syms,
     lv_head_keys,
     lv_head_left,
+    lv_head_tag,
+    lv_head_c0,
+    lv_list_syms,
+    lv_list_keys,
+    lv_list_left,
     lv_cst_r,
     lv_cst_dt,
     lv_cst_layers,
@@ -46,6 +51,7 @@ module slv_kbest_level (
   localparam DSC_T = POP_T + SLV_K;
   localparam SLOTS = SLV_K;
   localparam [SLV_KB_TAG_W-1:0] LANES_TAG = LANES;
+  localparam KEEP_LIST = LEVEL == 2;
 
   input wire clk;
   input wire rst_n;
@@ -74,6 +80,11 @@ module slv_kbest_level (
   output wire [SLV_KB_SYMS_W-1:0] lv_head_syms;
   output wire [SLV_KB_KEYS_W-1:0] lv_head_keys;
   output wire [SLV_KB_LEFT_W-1:0] lv_head_left;
+  output wire [SLV_KB_TAG_W-1:0] lv_head_tag;
+  output wire [SLV_KB_C_W-1:0] lv_head_c0;
+  output wire [SLV_KB_SYMS_W-1:0] lv_list_syms;
+  output wire [SLV_KB_LIST_KEYS_W-1:0] lv_list_keys;
+  output wire [SLV_KB_LEFT_W-1:0] lv_list_left;
   output wire [2*SLV_R_FLAT_W-1:0] lv_cst_r;
   output wire [2*SLV_KB_TAB_FLAT_W-1:0] lv_cst_dt;
   output wire [2*SLV_LAYERS_W-1:0] lv_cst_layers;
@@ -269,6 +280,10 @@ module slv_kbest_level (
   wire [2*SLV_KB_C_W-1:0] lv_bk_curb;
   wire [2*SLV_PATH_W-1:0] lv_bk_path;
   wire [2*SLV_KB_C_FLAT_W-1:0] lv_bk_c;
+  wire [2*SLV_KB_TAG_W-1:0] lv_bk_tag;
+  wire [2*SLV_KB_SYMS_W-1:0] lv_bk_list_syms;
+  wire [2*SLV_KB_LIST_KEYS_W-1:0] lv_bk_list_keys;
+  wire [2*SLV_KB_LEFT_W-1:0] lv_bk_list_left;
   /* verilator lint_off UNUSEDSIGNAL */
   // the last level has no next-level residual
   wire [SLV_KB_TAB_FLAT_W-1:0] lv_pop_rt;
@@ -365,6 +380,52 @@ module slv_kbest_level (
       assign lv_bk_curb[b*SLV_KB_C_W+:SLV_KB_C_W] = lv_rd_curb;
       assign lv_bk_path[b*SLV_PATH_W+:SLV_PATH_W] = lv_rd_path;
       assign lv_bk_c[b*SLV_KB_C_FLAT_W+:SLV_KB_C_FLAT_W] = lv_rd_c;
+      assign lv_bk_tag[b*SLV_KB_TAG_W+:SLV_KB_TAG_W] = lv_tag;
+
+      // unshifted copy of the child lists for the column-1 alternatives, because a pop shifts the slot
+      if (KEEP_LIST) begin : g_list
+        reg [SLV_KB_SYMS_W-1:0] lv_list_syms_q[0:SLOTS-1];
+        reg [SLV_KB_LIST_KEYS_W-1:0] lv_list_keys_q[0:SLOTS-1];
+        reg [SLV_KB_LEFT_W-1:0] lv_list_left_q[0:SLOTS-1];
+        reg [SLV_KB_SYMS_W-1:0] lv_list_rd_syms;
+        reg [SLV_KB_LIST_KEYS_W-1:0] lv_list_rd_keys;
+        reg [SLV_KB_LEFT_W-1:0] lv_list_rd_left;
+        integer u;
+        integer n;
+
+        always @(posedge clk) begin
+          for (u = 0; u < LANES; u = u + 1) begin
+            if (lv_po_valid[u] && lv_po_bank[u] == b) begin
+              lv_list_syms_q[lv_po_tag[u*SLV_KB_TAG_W+:SLV_KB_TAG_W]] <= lv_po_syms[u*SLV_KB_SYMS_W+:SLV_KB_SYMS_W];
+              lv_list_keys_q[lv_po_tag[u*SLV_KB_TAG_W+:SLV_KB_TAG_W]] <= {
+                lv_po_keys[u*SLV_KB_KEYS_W+:SLV_KB_KEYS_W], lv_po_key0[u*SLV_PED_W+:SLV_PED_W]
+              };
+              lv_list_left_q[lv_po_tag[u*SLV_KB_TAG_W+:SLV_KB_TAG_W]] <= lv_po_left[u*SLV_KB_LEFT_W+:SLV_KB_LEFT_W];
+            end
+          end
+        end
+
+        always @(*) begin
+          lv_list_rd_syms = {SLV_KB_SYMS_W{1'b0}};
+          lv_list_rd_keys = {SLV_KB_LIST_KEYS_W{1'b0}};
+          lv_list_rd_left = {SLV_KB_LEFT_W{1'b0}};
+          for (n = 0; n < SLOTS; n = n + 1) begin
+            if (lv_tag == n[SLV_KB_TAG_W-1:0]) begin
+              lv_list_rd_syms = lv_list_syms_q[n];
+              lv_list_rd_keys = lv_list_keys_q[n];
+              lv_list_rd_left = lv_list_left_q[n];
+            end
+          end
+        end
+
+        assign lv_bk_list_syms[b*SLV_KB_SYMS_W+:SLV_KB_SYMS_W] = lv_list_rd_syms;
+        assign lv_bk_list_keys[b*SLV_KB_LIST_KEYS_W+:SLV_KB_LIST_KEYS_W] = lv_list_rd_keys;
+        assign lv_bk_list_left[b*SLV_KB_LEFT_W+:SLV_KB_LEFT_W] = lv_list_rd_left;
+      end else begin : g_no_list
+        assign lv_bk_list_syms[b*SLV_KB_SYMS_W+:SLV_KB_SYMS_W] = {SLV_KB_SYMS_W{1'b0}};
+        assign lv_bk_list_keys[b*SLV_KB_LIST_KEYS_W+:SLV_KB_LIST_KEYS_W] = {SLV_KB_LIST_KEYS_W{1'b0}};
+        assign lv_bk_list_left[b*SLV_KB_LEFT_W+:SLV_KB_LEFT_W] = {SLV_KB_LEFT_W{1'b0}};
+      end
 
       if (COL > 0) begin : g_nxtb
         assign lv_nxtb = kb_sub_sym(
@@ -421,6 +482,11 @@ module slv_kbest_level (
   assign lv_head_syms = (lv_pop_bank ? lv_bk_syms[SLV_KB_SYMS_W+:SLV_KB_SYMS_W] : lv_bk_syms[0+:SLV_KB_SYMS_W]);
   assign lv_head_keys = (lv_pop_bank ? lv_bk_keys[SLV_KB_KEYS_W+:SLV_KB_KEYS_W] : lv_bk_keys[0+:SLV_KB_KEYS_W]);
   assign lv_head_left = (lv_pop_bank ? lv_bk_left[SLV_KB_LEFT_W+:SLV_KB_LEFT_W] : lv_bk_left[0+:SLV_KB_LEFT_W]);
+  assign lv_head_tag = (lv_pop_bank ? lv_bk_tag[SLV_KB_TAG_W+:SLV_KB_TAG_W] : lv_bk_tag[0+:SLV_KB_TAG_W]);
+  assign lv_head_c0 = lv_pop_c[0+:SLV_KB_C_W];
+  assign lv_list_syms = (lv_pop_bank ? lv_bk_list_syms[SLV_KB_SYMS_W+:SLV_KB_SYMS_W] : lv_bk_list_syms[0+:SLV_KB_SYMS_W]);
+  assign lv_list_keys = (lv_pop_bank ? lv_bk_list_keys[SLV_KB_LIST_KEYS_W+:SLV_KB_LIST_KEYS_W] : lv_bk_list_keys[0+:SLV_KB_LIST_KEYS_W]);
+  assign lv_list_left = (lv_pop_bank ? lv_bk_list_left[SLV_KB_LEFT_W+:SLV_KB_LEFT_W] : lv_bk_list_left[0+:SLV_KB_LEFT_W]);
 
   // announced paths, captured at the pop
   reg lv_sel_valid_q;

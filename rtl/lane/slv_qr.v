@@ -31,6 +31,8 @@ module slv_qr (
   localparam signed [GAIN_W-1:0] GAIN_INV = SLV_QR_GAIN_INV;
   localparam signed [WORK_W:0] R_MAX = (1 << (SLV_R_W - 1)) - 1;
   localparam signed [WORK_W:0] Z_MAX = (1 << (SLV_Z_W - 1)) - 1;
+  localparam LAYER_W = 2;
+  localparam COL_W = SLV_PERM_W / SLV_REAL_LEVELS;
 
   // row roles
   localparam [1:0] MODE_IDLE = 2'd0;
@@ -53,7 +55,7 @@ module slv_qr (
   wire qr_load;
   wire [STATE_W-1:0] qr_load_re;
   wire [STATE_W-1:0] qr_load_im;
-  wire [SLV_PERM_W-1:0] qr_load_perm;
+  wire [SLV_LAYER_PERM_W-1:0] qr_load_perm;
 
   reg qr_busy_q;
   reg [LEVEL_W-1:0] qr_level_q;
@@ -61,7 +63,8 @@ module slv_qr (
   reg qr_out_valid_q;
   reg [STATE_W-1:0] qr_re_q;
   reg [STATE_W-1:0] qr_im_q;
-  reg [SLV_PERM_W-1:0] qr_perm_q;
+  reg [SLV_LAYER_PERM_W-1:0] qr_perm_q;
+  wire [SLV_PERM_W-1:0] qr_real_perm;
   reg [SLV_R_FLAT_W-1:0] qr_out_r_q;
   reg [SLV_Z_TILE_W-1:0] qr_out_z_q;
   reg [SLV_PERM_W-1:0] qr_out_perm_q;
@@ -392,6 +395,14 @@ module slv_qr (
     end
   endgenerate
 
+  // layer order to real columns, in-phase at even positions
+  generate
+    for (col = 0; col < SLV_NUM_LAYER; col = col + 1) begin : g_real_perm
+      assign qr_real_perm[(2*col)*COL_W+:COL_W]   = {qr_perm_q[col*LAYER_W+:LAYER_W], 1'b0};
+      assign qr_real_perm[(2*col+1)*COL_W+:COL_W] = {qr_perm_q[col*LAYER_W+:LAYER_W], 1'b1};
+    end
+  endgenerate
+
   // outputs hold until the next tile
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -401,7 +412,7 @@ module slv_qr (
     end else if (qr_last) begin
       qr_out_r_q <= qr_r_bus;
       qr_out_z_q <= qr_z_bus;
-      qr_out_perm_q <= qr_perm_q;
+      qr_out_perm_q <= qr_real_perm;
     end
   end
 

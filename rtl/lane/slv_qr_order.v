@@ -42,7 +42,7 @@ module slv_qr_order (
   localparam TERM_DP_IK = 3;
   localparam TERM_DP_IJ = 4;
 
-  localparam [SLV_PERM_W-1:0] PERM_IDENTITY = {2'd3, 2'd2, 2'd1, 2'd0};
+  localparam [SLV_LAYER_PERM_W-1:0] PERM_IDENTITY = {2'd3, 2'd2, 2'd1, 2'd0};
 
   input wire clk;
   input wire rst_n;
@@ -50,7 +50,7 @@ module slv_qr_order (
   input wire [SLV_H_W-1:0] order_in_h;
   input wire [SLV_LAYERS_W-1:0] order_in_layers;
   output wire order_valid_s7;
-  output reg [SLV_PERM_W-1:0] order_perm;
+  output reg [SLV_LAYER_PERM_W-1:0] order_perm;
 
   reg [7:1] order_valid_q;
   reg [SLV_NUM_LAYER-1:0] order_active_s1;
@@ -97,8 +97,8 @@ module slv_qr_order (
   reg [TRIPLES*TA_W-1:0] order_ta_s6;
   reg [TRIPLES*TA_W-1:0] order_tb_s6;
   reg [PAIRS-1:0] order_root_low_s7;
-  reg [SLV_NUM_LAYER*SLV_PERM_W-1:0] order_perm_root_s7;
-  reg [SLV_PERM_W-1:0] order_perm_part_s7;
+  reg [SLV_NUM_LAYER*SLV_LAYER_PERM_W-1:0] order_perm_root_s7;
+  reg [SLV_LAYER_PERM_W-1:0] order_perm_part_s7;
 
   wire [SLV_NUM_LAYER-1:0] order_active;
   wire [SLV_NUM_ANT*SLV_NUM_LAYER*ROW_DIAG_W-1:0] order_row_diag;
@@ -127,9 +127,9 @@ module slv_qr_order (
   wire [TRIPLES*TA_W-1:0] order_tb;
   wire [TRIPLES*TERMS*C_CMP_W-1:0] order_term;
   wire [PAIRS-1:0] order_root_low;
-  wire [TRIPLES*(SLV_PERM_W-LAYER_W)-1:0] order_tail;
-  reg [SLV_NUM_LAYER*SLV_PERM_W-1:0] order_perm_root;
-  reg [SLV_PERM_W-1:0] order_perm_part;
+  wire [TRIPLES*(SLV_LAYER_PERM_W-LAYER_W)-1:0] order_tail;
+  reg [SLV_NUM_LAYER*SLV_LAYER_PERM_W-1:0] order_perm_root;
+  reg [SLV_LAYER_PERM_W-1:0] order_perm_part;
   wire [SLV_NUM_LAYER-1:0] order_root_win;
 
   genvar row;
@@ -196,7 +196,7 @@ module slv_qr_order (
   endfunction
 
   // positions 2 to 0 of a triple: the triple's pick, then the pick of the pair left
-  function [SLV_PERM_W-LAYER_W-1:0] order_triple_tail;
+  function [SLV_LAYER_PERM_W-LAYER_W-1:0] order_triple_tail;
     input [LAYER_W-1:0] first;
     input [LAYER_W-1:0] middle;
     input [LAYER_W-1:0] last;
@@ -605,7 +605,7 @@ module slv_qr_order (
       localparam IK = pair_index(FIRST, LAST);
       localparam JK = pair_index(MIDDLE, LAST);
 
-      assign order_tail[triple*(SLV_PERM_W-LAYER_W)+:SLV_PERM_W-LAYER_W] = order_triple_tail(
+      assign order_tail[triple*(SLV_LAYER_PERM_W-LAYER_W)+:SLV_LAYER_PERM_W-LAYER_W] = order_triple_tail(
           FIRST[LAYER_W-1:0],
           MIDDLE[LAYER_W-1:0],
           LAST[LAYER_W-1:0],
@@ -620,13 +620,13 @@ module slv_qr_order (
   // orders for each root, and for fewer than four layers
   always @* begin
     for (root = 0; root < SLV_NUM_LAYER; root = root + 1) begin
-      order_perm_root[root*SLV_PERM_W+:SLV_PERM_W] = {
-        root[LAYER_W-1:0], order_tail[(SLV_NUM_LAYER-1-root)*(SLV_PERM_W-LAYER_W)+:SLV_PERM_W-LAYER_W]
+      order_perm_root[root*SLV_LAYER_PERM_W+:SLV_LAYER_PERM_W] = {
+        root[LAYER_W-1:0], order_tail[(SLV_NUM_LAYER-1-root)*(SLV_LAYER_PERM_W-LAYER_W)+:SLV_LAYER_PERM_W-LAYER_W]
       };
     end
 
     if (order_active_s6[2]) begin
-      order_perm_part = {2'd3, order_tail[0+:SLV_PERM_W-LAYER_W]};
+      order_perm_part = {2'd3, order_tail[0+:SLV_LAYER_PERM_W-LAYER_W]};
     end else if (order_active_s6[1] && order_pair_low_s6[0]) begin
       order_perm_part = {2'd3, 2'd2, 2'd0, 2'd1};
     end else begin
@@ -652,9 +652,9 @@ module slv_qr_order (
   always @* begin
     order_perm = order_perm_part_s7;
     if (order_full_s7) begin
-      order_perm = {SLV_PERM_W{1'b0}};
+      order_perm = {SLV_LAYER_PERM_W{1'b0}};
       for (root = 0; root < SLV_NUM_LAYER; root = root + 1) begin
-        order_perm = order_perm | ({SLV_PERM_W{order_root_win[root]}} & order_perm_root_s7[root*SLV_PERM_W+:SLV_PERM_W]);
+        order_perm = order_perm | ({SLV_LAYER_PERM_W{order_root_win[root]}} & order_perm_root_s7[root*SLV_LAYER_PERM_W+:SLV_LAYER_PERM_W]);
       end
     end
   end

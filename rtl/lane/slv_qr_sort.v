@@ -39,7 +39,7 @@ module slv_qr_sort (
   output wire sort_valid_s7;
   output wire [STATE_W-1:0] sort_re;
   output wire [STATE_W-1:0] sort_im;
-  output wire [SLV_PERM_W-1:0] sort_perm;
+  output wire [SLV_LAYER_PERM_W-1:0] sort_perm;
 
   reg sort_valid_s0;
   reg [SLV_H_W-1:0] sort_h_s0;

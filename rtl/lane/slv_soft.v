@@ -23,7 +23,10 @@ module slv_soft (
   input wire rst_n;
   input wire kb_cand_start;
   input wire [SLV_CAND_PER_CYCLE-1:0] kb_cand_valid;
-  input wire [SLV_CAND_PER_CYCLE*SLV_PATH_W-1:0] kb_cand_path;
+  // the two top bits of the alternative slot are padding
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [SLV_KB_CAND_PATH_W-1:0] kb_cand_path;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [SLV_CAND_PER_CYCLE*SLV_PED_W-1:0] kb_cand_ped;
   input wire [SLV_LAYERS_W-1:0] soft_in_layers;
   input wire [SLV_MOD_W-1:0] soft_in_mod;
@@ -35,52 +38,44 @@ module slv_soft (
   output wire [SLV_LLR_VEC_W-1:0] soft_llr;
 
   localparam WIN_W = 4;
+  localparam CANDS = SLV_KB_ALT_PER_SLOT + 1;
+  localparam ALT_PED_LSB = 2 * SLV_PAM_W;
   localparam [WIN_W-1:0] WIN_LAST = SLV_VEC_PERIOD - 1;
 
-  // pam value to nr bits {b6, b4, b2, b0} of one component
-  function [3:0] soft_pam_bits;
+  // pam bits t = 3..0 of one component. The rule of subtracting and folding
+  // reduces to the index |a| / 2 read from its top bit down, each bit inverted
+  // once for every earlier bit that came out 0, which needs no adder.
+  function [SLV_SOFT_PAM_BITS-1:0] soft_pam_bits;
     input [SLV_PAM_W-1:0] pam;
     input [SLV_MOD_W-1:0] mod;
-    integer rest;
-    integer m;
-    integer k;
+    reg [SLV_PAM_W-3:0] index;
+    reg flip;
+    integer top;
+    integer t;
     begin
-      soft_pam_bits    = 4'b0000;
+      index            = pam[SLV_PAM_W-2:1] ^ {(SLV_PAM_W - 2) {pam[SLV_PAM_W-1]}};
+      soft_pam_bits    = {SLV_SOFT_PAM_BITS{1'b0}};
       soft_pam_bits[0] = pam[SLV_PAM_W-1];
-      m                = {{(32 - SLV_MOD_W) {1'b0}}, mod} + 1;
-      rest             = {{(32 - SLV_PAM_W) {pam[SLV_PAM_W-1]}}, pam};
-      if (rest < 0) begin
-        rest = -rest;
-      end
-      for (k = 1; k < 4; k = k + 1) begin
-        if (k < m) begin
-          rest = rest - (1 << (m - k));
-          soft_pam_bits[k] = (rest > 0);
-          if (rest < 0) begin
-            rest = -rest;
-          end
+      top              = {{(32 - SLV_MOD_W) {1'b0}}, mod};
+      flip             = 1'b0;
+      for (t = 1; t < SLV_SOFT_PAM_BITS; t = t + 1) begin
+        if (t <= top) begin
+          soft_pam_bits[t] = index[top-t] ^ flip;
+          flip = flip ^ ~soft_pam_bits[t];
         end
       end
     end
   endfunction
 
-  // bits of a path by sorted position p and nr bit b at p*8+b
+  // bits of a path by sorted real position j and pam bit t at j*4+t
   function [SLV_LLR_VEC_N-1:0] soft_path_bits;
     input [SLV_PATH_W-1:0] path;
     input [SLV_MOD_W-1:0] mod;
-    reg [3:0] bits_i;
-    reg [3:0] bits_q;
-    integer p;
-    integer k;
+    integer j;
     begin
-      soft_path_bits = {SLV_LLR_VEC_N{1'b0}};
-      for (p = 0; p < SLV_NUM_LAYER; p = p + 1) begin
-        bits_i = soft_pam_bits(path[(2*p)*SLV_PAM_W+:SLV_PAM_W], mod);
-        bits_q = soft_pam_bits(path[(2*p+1)*SLV_PAM_W+:SLV_PAM_W], mod);
-        for (k = 0; k < 4; k = k + 1) begin
-          soft_path_bits[p*SLV_BITS_MAX+2*k]   = bits_i[k];
-          soft_path_bits[p*SLV_BITS_MAX+2*k+1] = bits_q[k];
-        end
+      for (j = 0; j < SLV_REAL_LEVELS; j = j + 1) begin
+        soft_path_bits[j*SLV_SOFT_PAM_BITS+:SLV_SOFT_PAM_BITS] =
+            soft_pam_bits(path[j*SLV_PAM_W+:SLV_PAM_W], mod);
       end
     end
   endfunction
@@ -130,46 +125,94 @@ module slv_soft (
 
   assign soft_mod_cur = kb_cand_start ? soft_in_mod : soft_mod_q;
 
-  // candidate bits
-  wire [SLV_LLR_VEC_N-1:0] soft_bits_a;
-  wire [SLV_LLR_VEC_N-1:0] soft_bits_b;
-  wire [    SLV_PED_W-1:0] soft_ped_a;
-  wire [    SLV_PED_W-1:0] soft_ped_b;
-  wire                     soft_b_below_a;
-  reg  [SLV_LLR_VEC_N-1:0] soft_best_q;
+  // slot paths and the best path
+  wire [                         SLV_PATH_W-1:0] soft_path0;
+  wire [                         SLV_PATH_W-1:0] soft_path1;
+  wire [SLV_KB_ALT_PAD_LSB-SLV_KB_ALT_B_LSB-1:0] soft_alt_bc;
+  wire [                      SLV_LLR_VEC_N-1:0] soft_bits0;
+  wire [                      SLV_LLR_VEC_N-1:0] soft_bits1;
+  reg  [                      SLV_LLR_VEC_N-1:0] soft_best_q;
+  wire                                           soft_alt_cycle;
 
-  assign soft_bits_a    = soft_path_bits(kb_cand_path[0+:SLV_PATH_W], soft_mod_cur);
-  assign soft_bits_b    = soft_path_bits(kb_cand_path[SLV_PATH_W+:SLV_PATH_W], soft_mod_cur);
-  assign soft_ped_a     = kb_cand_ped[0+:SLV_PED_W];
-  assign soft_ped_b     = kb_cand_ped[SLV_PED_W+:SLV_PED_W];
-  assign soft_b_below_a = soft_ped_b < soft_ped_a;
+  assign soft_path0 = kb_cand_path[0+:SLV_PATH_W];
+  assign soft_path1 = kb_cand_path[SLV_PATH_W+:SLV_PATH_W];
+  assign soft_alt_bc = kb_cand_path[SLV_PATH_W+SLV_KB_ALT_B_LSB+:SLV_KB_ALT_PAD_LSB-SLV_KB_ALT_B_LSB];
+  assign soft_bits0 = soft_path_bits(soft_path0, soft_mod_cur);
+  assign soft_bits1 = soft_path_bits(soft_path1, soft_mod_cur);
+  assign soft_alt_cycle = ~kb_cand_start & (soft_win_q >= SLV_KB_DISC_CYCLES);
 
   always @(posedge clk) begin
     if (kb_cand_start) begin
-      soft_best_q <= soft_bits_a;
+      soft_best_q <= soft_bits0;
     end
   end
 
-  // last-level alternatives on slot b, a second one beside the first
-  wire                 soft_alt_cycle;
-  wire                 soft_path_b_on;
-  wire                 soft_column0_b_on;
-  wire                 soft_second_on;
-  wire [SLV_PAM_W-1:0] soft_second_sym;
-  wire [          3:0] soft_second_bits;
-  wire [SLV_PED_W-1:0] soft_ped_c;
-  wire                 soft_c_below_a;
-  wire                 soft_c_below_b;
+  // candidates: slot 0, then slot 1 or alternative A, then B and C
+  localparam BEST_LSB = 2 * SLV_SOFT_PAM_BITS;
+  localparam BEST_W = SLV_LLR_VEC_N - BEST_LSB;
 
-  assign soft_alt_cycle = ~kb_cand_start & (soft_win_q >= SLV_KB_DISC_CYCLES);
-  assign soft_path_b_on = kb_cand_valid[1] & ~soft_alt_cycle;
-  assign soft_column0_b_on = kb_cand_valid[1] & (~soft_alt_cycle | (kb_cand_path[SLV_PATH_W+:SLV_PAM_W] != 0));
-  assign soft_second_sym = kb_cand_path[SLV_PATH_W+SLV_KB_ALT_SYM2_LSB+:SLV_PAM_W];
-  assign soft_second_on = kb_cand_valid[1] & soft_alt_cycle & (soft_second_sym != 0);
-  assign soft_second_bits = soft_pam_bits(soft_second_sym, soft_mod_cur);
-  assign soft_ped_c = kb_cand_path[SLV_PATH_W+SLV_KB_ALT_PED2_LSB+:SLV_PED_W];
-  assign soft_c_below_a = soft_ped_c < soft_ped_a;
-  assign soft_c_below_b = soft_ped_c < soft_ped_b;
+  wire [              CANDS-1:0] soft_cand_on;
+  wire [CANDS*SLV_LLR_VEC_N-1:0] soft_cand_bits;
+  wire [    CANDS*SLV_PED_W-1:0] soft_cand_ped;
+
+  assign soft_cand_on[0] = kb_cand_valid[0];
+  assign soft_cand_bits[0+:SLV_LLR_VEC_N] = soft_bits0;
+  assign soft_cand_ped[0+:SLV_PED_W] = kb_cand_ped[0+:SLV_PED_W];
+
+  // alternative A sits in the path's own columns 0 and 1, so only the upper columns change
+  assign soft_cand_on[1] = kb_cand_valid[1] & (~soft_alt_cycle | (soft_path1[0+:SLV_PAM_W] != 0));
+  assign soft_cand_bits[SLV_LLR_VEC_N+:BEST_LSB] = soft_bits1[0+:BEST_LSB];
+  assign soft_cand_bits[SLV_LLR_VEC_N+BEST_LSB+:BEST_W] =
+      soft_alt_cycle ? soft_best_q[BEST_LSB+:BEST_W] : soft_bits1[BEST_LSB+:BEST_W];
+  assign soft_cand_ped[SLV_PED_W+:SLV_PED_W] = kb_cand_ped[SLV_PED_W+:SLV_PED_W];
+
+  genvar k;
+  generate
+    for (k = 2; k < CANDS; k = k + 1) begin : g_alt
+      localparam LSB = (k - 2) * SLV_KB_ALT_W;
+
+      wire [SLV_PAM_W-1:0] sym0;
+      wire [SLV_PAM_W-1:0] sym1;
+
+      assign sym0 = soft_alt_bc[LSB+:SLV_PAM_W];
+      assign sym1 = soft_alt_bc[LSB+SLV_PAM_W+:SLV_PAM_W];
+      assign soft_cand_on[k] = kb_cand_valid[1] & soft_alt_cycle & (sym0 != 0);
+      assign soft_cand_bits[k*SLV_LLR_VEC_N+:SLV_SOFT_PAM_BITS] = soft_pam_bits(sym0, soft_mod_cur);
+      assign soft_cand_bits[k*SLV_LLR_VEC_N+SLV_SOFT_PAM_BITS+:SLV_SOFT_PAM_BITS] = soft_pam_bits(
+          sym1, soft_mod_cur
+      );
+      assign soft_cand_bits[k*SLV_LLR_VEC_N+BEST_LSB+:BEST_W] = soft_best_q[BEST_LSB+:BEST_W];
+      assign soft_cand_ped[k*SLV_PED_W+:SLV_PED_W] = soft_alt_bc[LSB+ALT_PED_LSB+:SLV_PED_W];
+    end
+  endgenerate
+
+  // candidate order by distance, ties to the lower index
+  localparam PAIRS = CANDS * (CANDS - 1) / 2;
+
+  wire [      PAIRS-1:0] soft_pair_below;
+  wire [CANDS*CANDS-1:0] soft_ahead;
+
+  genvar c;
+  generate
+    for (k = 1; k < CANDS; k = k + 1) begin : g_pair
+      for (c = 0; c < k; c = c + 1) begin : g_lower
+        assign soft_pair_below[k*(k-1)/2+c] =
+            soft_cand_ped[k*SLV_PED_W+:SLV_PED_W] < soft_cand_ped[c*SLV_PED_W+:SLV_PED_W];
+      end
+    end
+
+    for (k = 0; k < CANDS; k = k + 1) begin : g_order
+      for (c = 0; c < CANDS; c = c + 1) begin : g_other
+        if (c < k) begin : g_below
+          assign soft_ahead[k*CANDS+c] = soft_pair_below[k*(k-1)/2+c];
+        end else if (c > k) begin : g_above
+          assign soft_ahead[k*CANDS+c] = ~soft_pair_below[c*(c-1)/2+k];
+        end else begin : g_self
+          assign soft_ahead[k*CANDS+c] = 1'b1;
+        end
+      end
+    end
+  endgenerate
 
   // minimum distance per bit value
   reg [SLV_LLR_VEC_N*SLV_PED_W-1:0] soft_acc0_q;
@@ -182,37 +225,17 @@ module slv_soft (
   generate
     for (i = 0; i < SLV_LLR_VEC_N; i = i + 1) begin : g_bit
       for (v = 0; v < 2; v = v + 1) begin : g_value
-        wire                 hit_a;
-        wire                 hit_b;
-        wire                 hit_c;
-        wire                 pick_b;
-        wire                 pick_c;
-        wire                 hit;
-        wire [SLV_PED_W-1:0] ped_new;
-        wire [SLV_PED_W-1:0] ped_old;
-        wire                 found_old;
-        wire                 a_below_old;
-        wire                 b_below_old;
-        wire                 c_below_old;
-        wire                 new_below_old;
-        wire                 take;
+        reg     [    CANDS-1:0] hit;
+        reg     [    CANDS-1:0] pick;
+        reg     [    CANDS-1:0] below_old;
+        reg     [SLV_PED_W-1:0] ped_new;
+        wire    [SLV_PED_W-1:0] ped_old;
+        wire                    found_old;
+        wire                    take;
+        integer                 cand;
+        integer                 other;
 
         localparam [0:0] BIT_VALUE = v;
-
-        assign hit_a = kb_cand_valid[0] & (soft_bits_a[i] == BIT_VALUE);
-
-        if (i < SLV_BITS_MAX && i % 2 == 0) begin : g_column0
-          assign hit_b = soft_column0_b_on & (soft_bits_b[i] == BIT_VALUE);
-          assign hit_c = soft_second_on & (soft_second_bits[i/2] == BIT_VALUE);
-        end else begin : g_other
-          assign hit_b = soft_path_b_on & (soft_bits_b[i] == BIT_VALUE);
-          assign hit_c = 1'b0;
-        end
-
-        assign pick_c = hit_c & (~hit_a | soft_c_below_a) & (~hit_b | soft_c_below_b);
-        assign pick_b = ~pick_c & hit_b & (~hit_a | soft_b_below_a);
-        assign hit = hit_a | hit_b | hit_c;
-        assign ped_new = pick_c ? soft_ped_c : (pick_b ? soft_ped_b : soft_ped_a);
 
         if (v == 0) begin : g_zero
           assign ped_old   = soft_acc0_q[i*SLV_PED_W+:SLV_PED_W];
@@ -222,12 +245,23 @@ module slv_soft (
           assign found_old = soft_found1_q[i] & ~kb_cand_start;
         end
 
-        // compares with the stored minimum run beside the candidate compares to keep one compare deep
-        assign a_below_old = soft_ped_a < ped_old;
-        assign b_below_old = soft_ped_b < ped_old;
-        assign c_below_old = soft_ped_c < ped_old;
-        assign new_below_old = pick_c ? c_below_old : (pick_b ? b_below_old : a_below_old);
-        assign take = soft_win_active & hit & (~found_old | new_below_old);
+        // the compares with the stored minimum run beside the candidate order to keep one compare deep
+        always @(*) begin
+          ped_new = {SLV_PED_W{1'b0}};
+          for (cand = 0; cand < CANDS; cand = cand + 1) begin
+            hit[cand] = soft_cand_on[cand] & (soft_cand_bits[cand*SLV_LLR_VEC_N+i] == BIT_VALUE);
+            below_old[cand] = soft_cand_ped[cand*SLV_PED_W+:SLV_PED_W] < ped_old;
+          end
+          for (cand = 0; cand < CANDS; cand = cand + 1) begin
+            pick[cand] = hit[cand];
+            for (other = 0; other < CANDS; other = other + 1) begin
+              pick[cand] = pick[cand] & (~hit[other] | soft_ahead[cand*CANDS+other]);
+            end
+            ped_new = ped_new | ({SLV_PED_W{pick[cand]}} & soft_cand_ped[cand*SLV_PED_W+:SLV_PED_W]);
+          end
+        end
+
+        assign take = soft_win_active & (|hit) & (~found_old | (|(hit & below_old)));
 
         if (v == 0) begin : g_store0
           always @(posedge clk) begin
@@ -235,7 +269,7 @@ module slv_soft (
               soft_acc0_q[i*SLV_PED_W+:SLV_PED_W] <= ped_new;
             end
             if (soft_win_active) begin
-              soft_found0_q[i] <= found_old | hit;
+              soft_found0_q[i] <= found_old | (|hit);
             end
           end
         end else begin : g_store1
@@ -244,7 +278,7 @@ module slv_soft (
               soft_acc1_q[i*SLV_PED_W+:SLV_PED_W] <= ped_new;
             end
             if (soft_win_active) begin
-              soft_found1_q[i] <= found_old | hit;
+              soft_found1_q[i] <= found_old | (|hit);
             end
           end
         end

@@ -68,26 +68,45 @@ module slv_soft_llr (
   // fields, signs and relaxed flags are captured once and read again by the
   // last stage, which is safe because the next vector replaces them only ten
   // cycles later
-  reg        [   SLV_LLR_VEC_N-1:0] soft_neg_s1;
-  reg        [   SLV_LLR_VEC_N-1:0] soft_relax_s1;
-  reg        [   SLV_LLR_VEC_N-1:0] soft_best_s1;
-  reg        [    SLV_LAYERS_W-1:0] soft_layers_s1;
-  reg        [       SLV_MOD_W-1:0] soft_mod_s1;
-  reg                               soft_erase_s1;
-  reg        [      SLV_PERM_W-1:0] soft_perm_s1;
-  reg        [ SLV_SOFT_GAIN_W-1:0] soft_gain_s1;
-  reg signed [SLV_SOFT_SHIFT_W-1:0] soft_shift_s1;
+  reg        [                  SLV_LLR_VEC_N-1:0] soft_neg_s1;
+  reg        [                  SLV_LLR_VEC_N-1:0] soft_relax_s1;
+  reg        [                  SLV_LLR_VEC_N-1:0] soft_best_s1;
+  reg        [                      SLV_MOD_W-1:0] soft_mod_s1;
+  reg        [SLV_REAL_LEVELS*SLV_REAL_LEVELS-1:0] soft_sel_s1;
+  reg        [                SLV_SOFT_GAIN_W-1:0] soft_gain_s1;
+  reg signed [               SLV_SOFT_SHIFT_W-1:0] soft_shift_s1;
+
+  // source position of each original real column, one-hot, empty for inactive or erased columns
+  reg        [SLV_REAL_LEVELS*SLV_REAL_LEVELS-1:0] soft_sel;
+  reg        [                SLV_REAL_LEVELS-1:0] soft_col_on;
+  reg                                              soft_taken;
+  integer                                          q;
+  integer                                          j;
+
+  always @(*) begin
+    for (j = 0; j < SLV_REAL_LEVELS; j = j + 1) begin
+      soft_col_on[j] = !soft_erase && ({1'b0, j[SLV_SOFT_COL_W-1:1]} < soft_layers);
+    end
+    soft_sel = {(SLV_REAL_LEVELS * SLV_REAL_LEVELS) {1'b0}};
+    for (q = 0; q < SLV_REAL_LEVELS; q = q + 1) begin
+      soft_taken = 1'b0;
+      for (j = 0; j < SLV_REAL_LEVELS; j = j + 1) begin
+        if (!soft_taken && (soft_perm[j*SLV_SOFT_COL_W+:SLV_SOFT_COL_W] == q[SLV_SOFT_COL_W-1:0])) begin
+          soft_taken = 1'b1;
+          soft_sel[q*SLV_REAL_LEVELS+j] = soft_col_on[q] & soft_col_on[j];
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (soft_acc_done) begin
-      soft_relax_s1  <= ~(soft_found0 & soft_found1);
-      soft_best_s1   <= soft_best;
-      soft_layers_s1 <= soft_layers;
-      soft_mod_s1    <= soft_mod;
-      soft_erase_s1  <= soft_erase;
-      soft_perm_s1   <= soft_perm;
-      soft_gain_s1   <= soft_gain_mant;
-      soft_shift_s1  <= $signed(soft_gain_shift);
+      soft_relax_s1 <= ~(soft_found0 & soft_found1);
+      soft_best_s1  <= soft_best;
+      soft_mod_s1   <= soft_mod;
+      soft_sel_s1   <= soft_sel;
+      soft_gain_s1  <= soft_gain_mant;
+      soft_shift_s1 <= $signed(soft_gain_shift);
     end
   end
 
@@ -168,27 +187,25 @@ module slv_soft_llr (
     end
   endgenerate
 
-  // active bits by sorted position, then back to the original layer order
+  // back to original columns, nr bit b of layer l from column 2l + b mod 2
   reg     [SLV_LLR_VEC_W-1:0] soft_unsorted;
+  reg     [SLV_LLR_INT_W-1:0] soft_pick;
   reg     [SLV_LLR_VEC_W-1:0] soft_llr_q;
-  reg                         soft_found;
   integer                     l;
-  integer                     p;
   integer                     b;
+  integer                     p;
 
   always @(*) begin
     soft_unsorted = {SLV_LLR_VEC_W{1'b0}};
     for (l = 0; l < SLV_NUM_LAYER; l = l + 1) begin
-      soft_found = 1'b0;
-      for (p = 0; p < SLV_NUM_LAYER; p = p + 1) begin
-        if (!soft_found && (soft_perm_s1[2*p+:2] == l[1:0])) begin
-          soft_found = 1'b1;
-          for (b = 0; b < SLV_BITS_MAX; b = b + 1) begin
-            if ((l < soft_layers_s1) && (p < soft_layers_s1) && (b[3:1] <= {1'b0, soft_mod_s1}) && !soft_erase_s1) begin
-              soft_unsorted[(l*SLV_BITS_MAX+b)*SLV_LLR_INT_W+:SLV_LLR_INT_W] =
-                  soft_sorted[(p*SLV_BITS_MAX+b)*SLV_LLR_INT_W+:SLV_LLR_INT_W];
-            end
-          end
+      for (b = 0; b < SLV_BITS_MAX; b = b + 1) begin
+        soft_pick = {SLV_LLR_INT_W{1'b0}};
+        for (p = 0; p < SLV_REAL_LEVELS; p = p + 1) begin
+          soft_pick = soft_pick | ({SLV_LLR_INT_W{soft_sel_s1[(2*l+b%2)*SLV_REAL_LEVELS+p]}} &
+              soft_sorted[(p*SLV_SOFT_PAM_BITS+b/2)*SLV_LLR_INT_W+:SLV_LLR_INT_W]);
+        end
+        if (b[3:1] <= {1'b0, soft_mod_s1}) begin
+          soft_unsorted[(l*SLV_BITS_MAX+b)*SLV_LLR_INT_W+:SLV_LLR_INT_W] = soft_pick;
         end
       end
     end

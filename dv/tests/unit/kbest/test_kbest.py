@@ -12,7 +12,11 @@ SEED_KBEST_RANDOM = 5101
 SEED_KBEST_ZERO_DIAG = 5102
 SEED_KBEST_SIM = 5104
 SEED_KBEST_RESET = 5105
+SEED_KBEST_COLUMN1 = {0: 5106, 1: 5107, 2: 5108, 3: 5109}
 RESET_AFTER = 57
+COLUMN1_TRIES = 400
+# with one layer every column-1 value survives, and QPSK needs three layers for it to be pruned
+COLUMN1_LAYERS = {0: (4, 3, 4, 3), 1: (4, 3, 2, 4), 2: (4, 3, 2, 4), 3: (4, 3, 2, 4)}
 
 CLK_PERIOD_PS = 2714
 KB_LAT = 94
@@ -29,6 +33,16 @@ PAM_W, PED_W = 5, 24
 # the review case: R = I, 16-QAM, levels 8..4 receive 1.0 and levels 3..1 receive 4.2
 REVIEW_Z = [538, 538, 538, 128, 128, 128, 128, 128]
 REVIEW_LEVEL = 4
+
+# ties at the upper levels keep every survivor on the best path's column-1 symbol
+TIED_Z = {
+    "qpsk_three_layers": ((0,), [0, 64, 0, 64, 64, 64, 0, 0], 3),
+    "column1_at_one": ((1, 2, 3), [128, 128, 0, 0, 0, 0, 0, 0], 4),
+    "column1_at_three": ((1, 2, 3), [128, 384, 0, 0, 0, 0, 0, 0], 4),
+    "column0_between_points": ((1, 2, 3), [-630, 148, 0, 0, 0, 0, 0, 0], 4),
+}
+# the QPSK tie needs a small R00, so that the flips of column 0 cost less than those above
+QPSK_TIED_R00 = 32
 
 RTL_LANE = slv_runner.RTL / "lane"
 RTL_CHK = slv_runner.RTL / "checkers"
@@ -63,6 +77,70 @@ def random_channel(rng, layers, mod, snr_db):
         for j in range(i, 2 * layers):
             r[i][j] = clip(round(rm[i][j] * (1 << R_FRAC)), R_W)
     return r, zc
+
+
+def channel_vectors(rng, layers, mod, snr_db, count):
+    """Quantized R of one Rayleigh channel and z codes of `count` vectors through it."""
+    q = 2 << mod
+    h = (rng.standard_normal((4, layers)) + 1j * rng.standard_normal((4, layers))) / np.sqrt(2)
+    hr = np.zeros((8, 2 * layers))
+    for p in range(layers):
+        hr[:, 2 * p] = np.concatenate([h[:, p].real, h[:, p].imag])
+        hr[:, 2 * p + 1] = np.concatenate([-h[:, p].imag, h[:, p].real])
+    qm, rm = np.linalg.qr(hr)
+    sign = np.sign(np.diag(rm))
+    sign[sign == 0] = 1
+    r = [[0] * 8 for _ in range(8)]
+    for i in range(2 * layers):
+        for j in range(i, 2 * layers):
+            r[i][j] = clip(round(rm[i][j] * sign[i] * (1 << R_FRAC)), R_W)
+    sigma = np.sqrt((q * q - 1) / 3.0 / 10 ** (snr_db / 10.0))
+    zs = []
+    for _ in range(count):
+        a = rng.choice(np.arange(-(q - 1), q, 2), size=2 * layers)
+        z = (qm.T @ (hr @ a + sigma * rng.standard_normal(8))) * sign
+        zs.append([clip(round(v * (1 << Z_FRAC)), Z_W) for v in z] + [0] * (8 - 2 * layers))
+    return r, zs
+
+
+def column1_decides(r, z, layers, mod):
+    """Whether a column-1 alternative sets the smallest distance of some bit's value in the window."""
+    from model import soft_model
+
+    with_column1 = kbest_model.kbest_vector(r, z, layers, mod)
+    without = kbest_model.kbest_vector(r, z, layers, mod, alternative_columns=(0,))
+    return soft_model.min_distances(with_column1, mod) != soft_model.min_distances(without, mod)
+
+
+def column1_tiles(mod):
+    """Tiles of the modulation, with the layer counts in turn, each with a vector decided by a column-1 alternative."""
+    rng = np.random.default_rng(SEED_KBEST_COLUMN1[mod])
+    tiles = []
+    decided = 0
+    for _ in range(COLUMN1_TRIES):
+        if len(tiles) == len(COLUMN1_LAYERS[mod]):
+            break
+        layers = COLUMN1_LAYERS[mod][len(tiles)]
+        r, zs = channel_vectors(rng, layers, mod, float(rng.uniform(5.0, 25.0)), 4)
+        count = sum(column1_decides(r, z, layers, mod) for z in zs)
+        if count:
+            tiles.append((r, zs, layers, mod))
+            decided += count
+    assert len(tiles) == len(COLUMN1_LAYERS[mod]), f"modulation {mod}: {len(tiles)} tiles found in {COLUMN1_TRIES}"
+    return tiles, decided
+
+
+def tied_tiles():
+    """Directed tiles on R = I whose column-1 bits find their counter-hypothesis only in the alternatives."""
+    tiles = []
+    for name, (mods, z, layers) in TIED_Z.items():
+        for mod in mods:
+            eye = [[128 if i == j else 0 for j in range(8)] for i in range(8)]
+            if mod == 0:
+                eye[0][0] = QPSK_TIED_R00
+            assert column1_decides(eye, z, layers, mod), f"{name} mod {mod} is not decided by column 1"
+            tiles.append((eye, [z] * 4, layers, mod))
+    return tiles
 
 
 def pack_r(r):
@@ -129,9 +207,13 @@ async def drive(dut, schedule):
 
 
 def read_slot(dut, lane):
-    """Raw (valid, path bits, distance) of one lane, compared whole so that unused bits must be zero."""
+    """Raw (valid, path bits, distance) of one lane, compared whole so that unused bits must be zero.
+
+    Slot 1 is wider than a path, because it carries three alternatives in window cycles 7 to 9.
+    """
     valid = (int(dut.kb_cand_valid.value) >> lane) & 1
-    path_bits = (int(dut.kb_cand_path.value) >> (lane * 8 * PAM_W)) & ((1 << (8 * PAM_W)) - 1)
+    width = 8 * PAM_W if lane == 0 else len(dut.kb_cand_path) - 8 * PAM_W
+    path_bits = (int(dut.kb_cand_path.value) >> (lane * 8 * PAM_W)) & ((1 << width) - 1)
     ped = (int(dut.kb_cand_ped.value) >> (lane * PED_W)) & ((1 << PED_W) - 1)
     return (valid, path_bits, ped)
 
@@ -206,6 +288,18 @@ async def random_full_rate(dut):
                     _, z = random_channel(rng, layers, mod, float(rng.uniform(5.0, 30.0)))
                     zs.append(z)
                 tiles.append((r, zs, layers, mod))
+    await run_vectors(dut, tiles)
+
+
+@cocotb.test()
+async def column1_alternatives(dut):
+    """Directed ties and random tiles of every modulation in which a column-1 alternative decides a bit."""
+    await reset(dut)
+    tiles = tied_tiles()
+    for mod in range(4):
+        found, decided = column1_tiles(mod)
+        dut._log.info(f"modulation {mod}: {decided} vectors decided by a column-1 alternative")
+        tiles += found
     await run_vectors(dut, tiles)
 
 
@@ -302,11 +396,10 @@ async def reset_mid_traffic(dut):
 
 
 def test_kbest():
-    sources = [RTL_LANE / name for name in (
-        "slv_kbest.v", "slv_kbest_root.v", "slv_kbest_level.v", "slv_kbest_pe2.v", "slv_kbest_residual.v",
-        "slv_kbest_compl.v", "slv_kbest_const.v", "slv_ped_sort.v")]
+    sources = [path for path in slv_runner.read_filelist("slv_top.f")
+               if path.parent.name == "lane" and path.name.startswith(("slv_kbest", "slv_ped_sort"))]
     checkers = [RTL_CHK / "slv_kbest_chk.sv", RTL_CHK / "slv_ped_sort_chk.sv"]
     slv_runner.run("kbest", "slv_kbest", "test_kbest", Path(__file__).parent, sources, SEED_KBEST_SIM,
                    extra_sources=checkers,
-                   testcase=["random_full_rate", "review_case_completion", "zero_diagonal", "level_latency",
-                             "reset_mid_traffic"])
+                   testcase=["random_full_rate", "column1_alternatives", "review_case_completion", "zero_diagonal",
+                             "level_latency", "reset_mid_traffic"])

@@ -9,8 +9,11 @@ SEED_MODEL_PED = 5111
 SEED_MODEL_FLOAT = 5112
 SEED_MODEL_ORDER = 5113
 SEED_MODEL_ALTERNATIVES = 5114
+SEED_MODEL_COLUMN1 = 5115
+SEED_MODEL_CLIPPED = 5116
 VECTORS = 200
 FLOAT_AGREEMENT = 0.95
+CLIPPED_SNR_DB = 20.0
 
 
 def direct_ped(r, z, path, layers):
@@ -22,6 +25,21 @@ def direct_ped(r, z, path, layers):
     return min(total, kbest_model.PED_MAX)
 
 
+def window_paths(slots):
+    """Every candidate of a window as (slot index, column of its alternative or None, path, ped)."""
+    for index, slot in enumerate(slots):
+        if slot is None:
+            continue
+        if index not in kbest_model.alternative_slots():
+            yield index, None, slot[0], slot[1]
+            continue
+        for position, alt in enumerate(slot):
+            if alt is None:
+                continue
+            column = next(c for c, places in enumerate(kbest_model.ALT_PLACES) if (index, position) in places)
+            yield index, column, kbest_model.alternative_path(slots[0][0], alt), alt[2]
+
+
 def test_slot_distances_are_full_length():
     rng = np.random.default_rng(SEED_MODEL_PED)
     checked = 0
@@ -30,21 +48,19 @@ def test_slot_distances_are_full_length():
         r, z = random_channel(rng, layers, mod, float(rng.uniform(0.0, 30.0)))
         slots = kbest_model.kbest_vector(r, z, layers, mod)
         assert slots[0] is not None
-        for index, slot in enumerate(slots):
-            if slot is None:
-                continue
-            if index in kbest_model.alternative_slots():
-                paths = [(kbest_model.alternative_path(slots[0][0], alt[0]), alt[1]) for alt in slot if alt]
-            else:
-                paths = [slot]
-            for path, ped in paths:
-                assert all(path[j] == 0 for j in range(2 * layers, 8))
-                assert ped == direct_ped(r, z, path, layers)
-                # survivors and last-level alternatives never beat the hard decision, completed discarded paths can
-                if index % 2 == 0 or index >= 2 * kbest_model.DISCARD_CYCLES:
-                    assert ped >= slots[0][1]
-                checked += 1
+        for index, column, path, ped in window_paths(slots):
+            assert all(path[j] == 0 for j in range(2 * layers, 8))
+            assert ped == direct_ped(r, z, path, layers)
+            # survivors and column-0 alternatives never beat the hard decision, completed discarded paths and
+            # column-1 alternatives whose column-1 symbol was pruned at level 2 can
+            if index % 2 == 0 or column == 0:
+                assert ped >= slots[0][1]
+            checked += 1
     assert checked > VECTORS * 10
+
+
+def flip_list(points, ref_sym, mod, t):
+    return [a for a in points if kbest_model.pam_bit(a, mod, t) != kbest_model.pam_bit(ref_sym, mod, t)]
 
 
 def test_alternatives_flip_each_bit_of_column_0():
@@ -58,15 +74,85 @@ def test_alternatives_flip_each_bit_of_column_0():
         survivors, _, children, _ = kbest_model.kbest_trace(r, z, layers, mod)[1]
         child_list = children[survivors[0][1]]
         assert child_list[0][0] == best[0]
-        for t, (index, position) in enumerate(kbest_model.FLIP_PLACES):
+        for t, (index, position) in enumerate(kbest_model.ALT_PLACES[0]):
             alt = None if slots[index] is None else slots[index][position]
-            flips = [c for c in child_list[1:] if kbest_model.pam_bit(c[0], mod, t) != kbest_model.pam_bit(best[0], mod, t)]
+            flips = [c for c in child_list[1:] if c[0] in flip_list([c[0]], best[0], mod, t)]
             if t > mod or not flips:
                 assert alt is None
             else:
-                assert alt == flips[0]
+                assert alt == (flips[0][0], best[1], flips[0][1])
         if mod == 3:
-            assert slots[19] is not None and slots[19][1] is not None
+            assert slots[17] is not None and slots[17][0] is not None
+
+
+def zigzag(c, d, mod):
+    """Symbols of a child list in Schnorr-Euchner order, by brute force over the modulation's points."""
+    q = kbest_model.pam_points(mod)
+    points = list(range(-(q - 1), q, 2))
+    nearest = min(points, key=lambda a: (abs(c - d * a), -a))
+    ahead = 1 if c - d * nearest >= 0 else -1
+    order = sorted(points, key=lambda a: (abs(a - nearest), 0 if (a - nearest) * ahead >= 0 else 1))
+    return order[:kbest_model.CHILDREN]
+
+
+def test_column1_alternatives_from_r_and_z():
+    """Column-1 alternatives rebuilt from R, z and the best path alone, without the search's trace.
+
+    The grandparent's child list is the zig-zag order around the cancelled row 1 of the best path's
+    columns 7..2, a1 is its first member flipping the bit and a0 the nearest point of the cancelled
+    row 0. Every bit within the modulation has one whenever the list holds a differing symbol.
+    """
+    rng = np.random.default_rng(SEED_MODEL_COLUMN1)
+    present = 0
+    for n in range(2 * VECTORS):
+        layers, mod = 1 + n % 4, (n // 4) % 4
+        r, z = random_channel(rng, layers, mod, float(rng.uniform(0.0, 30.0)))
+        slots = kbest_model.kbest_vector(r, z, layers, mod)
+        best = slots[0][0]
+        c1 = z[1] - sum(r[1][k] * best[k] for k in range(2, 8))
+        candidates = zigzag(c1, r[1][1], mod)
+        for t, (index, position) in enumerate(kbest_model.ALT_PLACES[1]):
+            alt = None if slots[index] is None else slots[index][position]
+            flips = flip_list(candidates, best[1], mod, t)
+            if t > mod or not flips:
+                assert alt is None, f"vector {n} bit {t}: {alt} without a differing child"
+                continue
+            assert alt is not None, f"vector {n} bit {t}: no alternative, differing children {flips}"
+            a1 = flips[0]
+            c0 = z[0] - sum(r[0][k] * best[k] for k in range(2, 8)) - r[0][1] * a1
+            a0 = zigzag(c0, r[0][0], mod)[0]
+            path = [a0, a1] + best[2:]
+            assert alt == (a0, a1, direct_ped(r, z, path, layers)), f"vector {n} bit {t}"
+            present += 1
+        if mod < 3:
+            # a list of every point always holds a flip
+            assert all(slots[index] is not None and slots[index][position] is not None
+                       for index, position in kbest_model.ALT_PLACES[1][:mod + 1])
+    assert present > VECTORS
+
+
+def test_column1_alternatives_fill_missing_counter_hypotheses():
+    """Bits of the last two levels without a counter-hypothesis become rarer, and never more common."""
+    from model import soft_model
+
+    rng = np.random.default_rng(SEED_MODEL_CLIPPED)
+    missing = {"with": [0] * 4, "without": [0] * 4}
+    for n in range(VECTORS):
+        layers, mod = 1 + n % 4, (n // 4) % 4
+        r, z = random_channel(rng, layers, mod, CLIPPED_SNR_DB)
+        counts = {}
+        for key, columns in (("with", (0, 1)), ("without", (0,))):
+            d0, d1 = soft_model.min_distances(kbest_model.kbest_vector(r, z, layers, mod, columns), mod)
+            counts[key] = sum(d0[i] is None or d1[i] is None
+                              for j in (0, 1) for i in range(4 * j, 4 * j + mod + 1))
+            missing[key][mod] += counts[key]
+        assert counts["with"] <= counts["without"]
+    print(f"last two levels, bits without a counter-hypothesis by modulation: with {missing['with']}, "
+          f"without the column-1 alternatives {missing['without']}")
+    # QPSK keeps both column-1 values among the survivors, the larger constellations lose some
+    for mod in (1, 2, 3):
+        assert missing["without"][mod] > 0
+        assert missing["with"][mod] <= missing["without"][mod] // 4
 
 
 def test_float_kbest_matches_exhaustive_search():

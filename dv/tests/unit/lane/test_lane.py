@@ -12,9 +12,15 @@ SEED_LANE_UNIT = 5200
 SEED_LANE_RANDOM = 5201
 SEED_LANE_CORNER = 5202
 SEED_LANE_B6_ALTERNATIVE = 5203
+SEED_LANE_COLUMN1 = {0: 5204, 1: 5205, 2: 5206, 3: 5207}
+SEED_LANE_COLUMN1_IDLE = 5208
 B6_TILES = 12
 B6_TRIES = 200
-B6_INDEX = 6
+B6_BIT = 3
+COLUMN1_TILES = 4
+COLUMN1_TRIES = 300
+# QPSK keeps both column-1 values among the survivors unless the noise is high
+COLUMN1_SNR_DB = {0: (0.0, 8.0), 1: (10.0, 22.0), 2: (16.0, 28.0), 3: (22.0, 34.0)}
 
 RTL_DIR = slv_runner.RTL
 LANE_SOURCES_NEEDED = ("slv_qr.v", "slv_kbest.v", "slv_ped_sort.v", "slv_soft.v", "slv_lane.v")
@@ -165,31 +171,33 @@ async def lane_corner_channels(dut):
     check(dut, tiles, starts, seen)
 
 
-def b6_second_alternative_cases(h, y, layers, scale, nrec):
-    """Vectors whose b6 takes its smallest counter-hypothesis distance from the second alternative only.
+def b6_alternative_cases(h, y, layers, scale, nrec):
+    """Vectors whose b6 takes its smallest counter-hypothesis distance from the column-0 alternative only.
 
-    Returns (vector, original layer, llr without the second alternative) for each such vector of a 256-QAM tile.
+    Returns (vector, index of b6 in the LLR list, llr without that alternative) for each such vector
+    of a 256-QAM tile.
     """
     from model import kbest_model, qr_model, soft_model
 
     mod = 3
     r, z, perm = qr_model.qr_tile(h, y, layers, mod)
     cases = []
-    index, position = kbest_model.FLIP_PLACES[B6_INDEX // 2]
+    index, position = kbest_model.ALT_PLACES[0][B6_BIT]
     for v in range(4):
         slots = kbest_model.kbest_vector(r, z[v], layers, mod)
-        pair = slots[index]
-        if pair is None or pair[position] is None:
+        entries = slots[index]
+        if entries is None or entries[position] is None:
             continue
-        rest = tuple(None if k == position else alt for k, alt in enumerate(pair))
+        rest = tuple(None if k == position else alt for k, alt in enumerate(entries))
         reduced = list(slots)
-        reduced[index] = None if rest == (None, None) else rest
-        best_bit = soft_model.path_bits(slots[0][0], mod)[B6_INDEX]
-        with_second = soft_model.min_distances(slots, mod)[1 - best_bit][B6_INDEX]
-        without_second = soft_model.min_distances(reduced, mod)[1 - best_bit][B6_INDEX]
-        if without_second is not None and with_second < without_second:
+        reduced[index] = None if rest == (None,) * len(rest) else rest
+        best_bit = soft_model.column_bits(slots[0][0], mod)[B6_BIT]
+        with_alternative = soft_model.min_distances(slots, mod)[1 - best_bit][B6_BIT]
+        without = soft_model.min_distances(reduced, mod)[1 - best_bit][B6_BIT]
+        if without is not None and with_alternative < without:
+            llr_index = soft_model.output_index(perm[0], B6_BIT)
             llr = soft_model.soft_vector(reduced, layers, mod, scale, nrec, 0, perm)
-            cases.append((v, perm[0], llr[perm[0] * spec.SLV_BITS_MAX + B6_INDEX]))
+            cases.append((v, llr_index, llr[llr_index]))
     return cases
 
 
@@ -208,7 +216,7 @@ async def lane_qam256_b6_alternative(dut):
         h, y = random_tile(rng, layers, 3, snr)
         scale = int(rng.integers(8, 32))
         nrec = nrec_for(rng, snr)
-        cases = b6_second_alternative_cases(h, y, layers, scale, nrec)
+        cases = b6_alternative_cases(h, y, layers, scale, nrec)
         if cases:
             marked += [(len(tiles), *case) for case in cases]
             tiles.append({"h": h, "y": y, "layers": layers, "mod": 3, "scale": scale, "nrec": nrec, "erase": 0})
@@ -218,14 +226,59 @@ async def lane_qam256_b6_alternative(dut):
     check(dut, tiles, starts, seen)
 
     inside = 0
-    for n, v, layer, llr_without in marked:
-        got = seen[4 * n + v][1][layer * spec.SLV_BITS_MAX + B6_INDEX]
+    for n, v, index, llr_without in marked:
+        got = seen[4 * n + v][1][index]
         assert abs(got) < LLR_MAX, f"tile {n} vector {v}: b6 at the clip value {got}"
         assert abs(got) <= abs(llr_without), f"tile {n} vector {v}: b6 {got}, {llr_without} without the alternative"
         inside += abs(got) < abs(llr_without)
-    dut._log.info("%d vectors with b6 set by the second alternative, %d of them with a smaller llr", len(marked),
+    dut._log.info("%d vectors with b6 set by the column-0 alternative, %d of them with a smaller llr", len(marked),
                   inside)
     assert inside > len(marked) // 2
+
+
+def column1_changes(tile):
+    """LLR indices (vector, index) that the column-1 alternatives change, with the llr without them."""
+    from model import lane_model
+
+    args = (tile["h"], tile["y"], tile["layers"], tile["mod"], tile["scale"], tile["nrec"], tile["erase"])
+    full = lane_model.lane_tile(*args)
+    without = lane_model.lane_tile(*args, alternative_columns=(0,))
+    return [(v, i, without[v][i]) for v in range(4) for i in range(32) if full[v][i] != without[v][i]]
+
+
+@cocotb.test()
+async def lane_column1_alternatives(dut):
+    """Tiles of every modulation in which the column-1 alternatives change llrs, bit-exact against the lane model."""
+    rng = np.random.default_rng(SEED_LANE_COLUMN1_IDLE)
+    tiles = []
+    changed = []
+    for mod in range(4):
+        draw = np.random.default_rng(SEED_LANE_COLUMN1[mod])
+        found = 0
+        for _ in range(COLUMN1_TRIES):
+            if found == COLUMN1_TILES:
+                break
+            layers = 4 - found % 2
+            snr = float(draw.uniform(*COLUMN1_SNR_DB[mod]))
+            h, y = random_tile(draw, layers, mod, snr)
+            tile = {"h": h, "y": y, "layers": layers, "mod": mod, "scale": int(draw.integers(2, 16)),
+                    "nrec": nrec_for(draw, snr), "erase": 0}
+            changes = column1_changes(tile)
+            if changes:
+                changed += [(len(tiles), *change) for change in changes]
+                tiles.append(tile)
+                found += 1
+        assert found == COLUMN1_TILES, f"modulation {mod}: {found} tiles in {COLUMN1_TRIES} drawn"
+    starts = [5 + spec.SLV_LANE_PERIOD * n for n in range(len(tiles))]
+    seen = await run_tiles(dut, tiles, starts, rng)
+    check(dut, tiles, starts, seen)
+
+    for n, v, index, llr_without in changed:
+        got = seen[4 * n + v][1][index]
+        assert got != llr_without, f"tile {n} vector {v} llr {index}: {got} equals the value without column 1"
+    relaxed_without = sum(1 for _, _, _, llr in changed if abs(llr) == LLR_MAX)
+    dut._log.info("%d llrs changed by the column-1 alternatives, %d of them at the clip value without them",
+                  len(changed), relaxed_without)
 
 
 def test_lane():

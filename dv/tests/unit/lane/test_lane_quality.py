@@ -60,15 +60,17 @@ def expected_record(tile):
 
 
 def unpack(word):
+    from model import qr_model
+
     def take(lsb, width):
         return (word >> lsb) & ((1 << width) - 1)
 
     def signed16(v):
         return v - (1 << 16) if v >> 15 else v
 
-    perm = take(ST["SLV_ST_PERM_LSB"], 8)
     return {"alloc": take(ST["SLV_ST_ALLOC_LSB"], 4), "slot": take(ST["SLV_ST_SLOT_LSB"], 8),
-            "perm": [(perm >> (2 * p)) & 3 for p in range(4)], "vmask": take(ST["SLV_ST_VMASK_LSB"], 4),
+            "perm": qr_model.unpack_perm(take(ST["SLV_ST_PERM_LSB"], ST["SLV_PERM_W"])),
+            "vmask": take(ST["SLV_ST_VMASK_LSB"], 4),
             "erase": take(ST["SLV_ST_ERASE_LSB"], 1), "nrec": take(ST["SLV_ST_NREC_LSB"], 22),
             "rdiag": [signed16(take(ST["SLV_ST_RDIAG_LSB"] + 16 * i, 16)) for i in range(8)],
             "res": [take(ST["SLV_ST_RES_LSB"] + ST["SLV_ST_RES_W"] * i, ST["SLV_ST_RES_W"]) for i in range(8)],

@@ -65,19 +65,20 @@ def random_tile(rng, layers, mod, column_gain=None):
 
 
 def float_perm(h, layers):
-    """Float V-BLAST order, or None where two candidates of a decision are too close to call."""
+    """Float V-BLAST order as real columns, or None where two candidates of a decision are too close to call."""
     order, gap = float_ref.nulling_order(h, min(layers, 4))
-    return order if gap >= ORDER_SEPARATION else None
+    return qr_model.real_perm(order) if gap >= ORDER_SEPARATION else None
 
 
 def real_channel(h, perm, layers):
-    hp = h[:, perm[:layers]] / 128
-    hr = np.zeros((8, 2 * layers))
-    hr[0::2, 0::2] = hp.real
-    hr[0::2, 1::2] = -hp.imag
-    hr[1::2, 0::2] = hp.imag
-    hr[1::2, 1::2] = hp.real
-    return hr
+    """Real channel of the active real columns in the sorted order perm."""
+    hc = h / 128
+    hr = np.zeros((8, 8))
+    hr[0::2, 0::2] = hc.real
+    hr[0::2, 1::2] = -hc.imag
+    hr[1::2, 0::2] = hc.imag
+    hr[1::2, 1::2] = hc.real
+    return hr[:, perm[:2 * layers]]
 
 
 async def start(dut):
@@ -247,10 +248,11 @@ async def directed_tiles(dut):
     for perm, (h, _, layers, _) in zip(perms, tiles):
         expected = float_perm(h, layers)
         assert expected is None or perm == expected, f"perm {perm}, float V-BLAST {expected}"
-    assert perms[0][0] == 1, "a zero column is detected last"
-    assert [perms[index] for index in range(2, 6)] == [[0, 1, 2, 3], [1, 0, 2, 3], [2, 1, 0, 3], [3, 2, 1, 0]], \
+    assert sorted(perms[0][:2]) == [2, 3], "a zero column is detected last"
+    reversed_orders = [[0, 1, 2, 3], [1, 0, 2, 3], [2, 1, 0, 3], [3, 2, 1, 0]]
+    assert [perms[index] for index in range(2, 6)] == [qr_model.real_perm(order) for order in reversed_orders], \
         "orthogonal columns of decreasing norm reverse the active layers"
-    assert perms[6] == [0, 1, 2, 3], "orthogonal columns of equal norm keep index order"
+    assert perms[6] == list(range(8)), "orthogonal columns of equal norm keep index order"
     for _, (r_bus, _, _) in events:
         r = qr_model.unpack_r(r_bus)
         assert np.all(np.tril(r, -1) == 0) and np.all(np.diag(r) >= 0)

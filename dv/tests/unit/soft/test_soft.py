@@ -9,7 +9,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from py3gpp import nrSymbolModulate
 
 from common import slv_runner
-from model import kbest_model, soft_model
+from model import kbest_model, qr_model, soft_model
 
 SEED_SOFT_UNIT = 5100
 SEED_SOFT_RANDOM = 5101
@@ -19,6 +19,7 @@ SEED_SOFT_SATURATION = 5104
 SEED_SOFT_FLOAT = 5105
 SEED_SOFT_RESET = 5106
 SEED_SOFT_ZERO_GAIN = 5107
+SEED_SOFT_ALTERNATIVES = 5108
 
 SLOTS = 20
 PER_CYCLE = 2
@@ -33,6 +34,10 @@ MOD_ORDER = (4, 16, 64, 256)
 RTL_DIR = slv_runner.RTL
 ALT_SLOTS = kbest_model.alternative_slots()
 PATH_SLOTS = [k for k in range(SLOTS) if k not in ALT_SLOTS]
+PATH_W = 8 * PAM_W
+# real columns in sorted order with the I and Q columns of every layer apart
+SPLIT_PERM = [3, 0, 6, 1, 2, 7, 4, 5]
+SPLIT_WINDOWS = 12
 
 
 def soft_latency():
@@ -55,7 +60,19 @@ def random_path(rng, layers, mod):
 
 
 def random_perm(rng, layers):
-    return [int(x) for x in rng.permutation(layers)] + list(range(layers, 4))
+    """Any order of the active real columns, the inactive ones in place."""
+    return [int(x) for x in rng.permutation(2 * layers)] + list(range(2 * layers, 8))
+
+
+def layer_perm(order, layers):
+    """Real-column order of whole layers, in-phase column ahead of quadrature, as the QR engine gives today."""
+    return qr_model.real_perm(list(order) + list(range(layers, 4)))
+
+
+def random_alternative(rng, mod, best_path, ped):
+    """(a0, a1, ped) with a0 any point and a1 either the best path's or any point."""
+    a1 = best_path[1] if rng.random() < 0.5 else int(rng.choice(pam_levels(mod)))
+    return (int(rng.choice(pam_levels(mod))), a1, ped)
 
 
 def random_nrec(rng, exp_range=(-14, 6)):
@@ -85,9 +102,12 @@ def random_window(rng, layers, mod, invalid_prob=0.2, spread_log2=None):
     cands = [(random_path(rng, layers, mod), best)]
     for k in range(1, SLOTS):
         if k in ALT_SLOTS:
-            pair = tuple(None if rng.random() < invalid_prob else (int(rng.choice(pam_levels(mod))), random_ped())
-                         for _ in range(2))
-            cands.append(None if pair == (None, None) else pair)
+            # slot 19 never holds a third alternative
+            fields = kbest_model.ALT_FIELDS - (k == ALT_SLOTS[-1])
+            entries = tuple(None if n >= fields or rng.random() < invalid_prob
+                            else random_alternative(rng, mod, cands[0][0], random_ped())
+                            for n in range(kbest_model.ALT_FIELDS))
+            cands.append(None if entries == (None,) * kbest_model.ALT_FIELDS else entries)
         elif rng.random() < invalid_prob:
             cands.append(None)
         else:
@@ -166,18 +186,30 @@ async def run_windows(dut, items, starts, rng, reset_cycles=(), probe=None):
     return seen
 
 
+def random_bits(rng, width):
+    value = 0
+    for lsb in range(0, width, 40):
+        value |= int(rng.integers(0, 1 << min(40, width - lsb))) << lsb
+    return value
+
+
+def slot_width(dut, s):
+    """Slot 1 of the path bus is wider than a path, because it carries three alternatives."""
+    return PATH_W if s == 0 else len(dut.kb_cand_path) - PATH_W
+
+
 def idle(dut, rng):
     """No window: candidate data and vector fields carry noise, valids are low."""
     dut.kb_cand_start.value = 0
     dut.kb_cand_valid.value = 0
-    dut.kb_cand_path.value = int(rng.integers(0, 1 << 40)) | (int(rng.integers(0, 1 << 40)) << 40)
+    dut.kb_cand_path.value = random_bits(rng, len(dut.kb_cand_path))
     dut.kb_cand_ped.value = int(rng.integers(0, 1 << 48))
     dut.soft_in_layers.value = int(rng.integers(0, 8))
     dut.soft_in_mod.value = int(rng.integers(0, 4))
     dut.soft_in_scale.value = int(rng.integers(0, 256))
     dut.soft_in_nrec.value = int(rng.integers(0, 1 << 22))
     dut.soft_in_erase.value = int(rng.integers(0, 2))
-    dut.soft_in_perm.value = int(rng.integers(0, 256))
+    dut.soft_in_perm.value = random_bits(rng, len(dut.soft_in_perm))
 
 
 def drive_window_cycle(dut, item, c, rng):
@@ -188,12 +220,12 @@ def drive_window_cycle(dut, item, c, rng):
         index = c * PER_CYCLE + s
         cand = item["cands"][index]
         if cand is None:
-            path_bits = int(rng.integers(0, 1 << 40))
+            path_bits = random_bits(rng, slot_width(dut, s))
             ped = int(rng.integers(0, 1 << 24))
         else:
             valid |= 1 << s
             path_bits, ped = pack_slot(index, cand)
-        path_word |= path_bits << (s * 8 * PAM_W)
+        path_word |= path_bits << (s * PATH_W)
         ped_word |= ped << (s * PED_W)
     dut.kb_cand_valid.value = valid
     dut.kb_cand_path.value = path_word
@@ -214,7 +246,7 @@ def drive_window_cycle(dut, item, c, rng):
         dut.soft_in_scale.value = int((idle_fields >> 5) & 255)
         dut.soft_in_nrec.value = int(rng.integers(0, 1 << 22))
         dut.soft_in_erase.value = int((idle_fields >> 13) & 1)
-        dut.soft_in_perm.value = int((idle_fields >> 14) & 255)
+        dut.soft_in_perm.value = random_bits(rng, len(dut.soft_in_perm))
 
 
 def expected(item):
@@ -232,6 +264,12 @@ def check_against_model(dut, items, starts, seen):
             raise AssertionError(f"vector {n} layers {item['layers']} mod {item['mod']} perm {item['perm']}: "
                                  f"index {bad[:6]} got {[got[i] for i in bad[:6]]} want {[want[i] for i in bad[:6]]}")
     dut._log.info("%d vectors bit-exact, latency %d cycles", len(items), lat)
+
+
+def original_symbols(path, perm, layers):
+    """(I, Q) PAM values of every active original layer, from a path in sorted real order."""
+    column_value = {perm[j]: path[j] for j in range(2 * layers)}
+    return [(column_value[2 * layer], column_value[2 * layer + 1]) for layer in range(layers)]
 
 
 def nr_bit_table(mod):
@@ -252,7 +290,7 @@ async def soft_random_all_modes(dut):
     items = []
     for layers, mod in itertools.product(range(1, 5), range(4)):
         for order in itertools.permutations(range(layers)):
-            items.append(random_case(rng, layers, mod, perm=list(order) + list(range(layers, 4))))
+            items.append(random_case(rng, layers, mod, perm=layer_perm(order, layers)))
     for n in range(150):
         layers = int(rng.integers(1, 5))
         mod = int(rng.integers(0, 4))
@@ -301,7 +339,7 @@ async def soft_relaxed_clip(dut):
             if k % 3 == 1:
                 cands.append(None)
             elif k in ALT_SLOTS:
-                cands.append(((path[0], ped), None))
+                cands.append(((path[0], best[1], ped), None, None))
             else:
                 cands.append((path, ped))
         items.append(make_item(cands, layers, mod, int(rng.integers(1, 256)), random_nrec(rng), 0,
@@ -313,11 +351,9 @@ async def soft_relaxed_clip(dut):
     # independent check of the lone-path windows through the NR mapper
     for item, (_, got) in zip(items[:16], seen[:16]):
         table = nr_bit_table(item["mod"])
-        path = item["cands"][0][0]
-        for p in range(item["layers"]):
-            layer = item["perm"][p]
-            bits = table[(path[2 * p], path[2 * p + 1])]
-            for b, bit in enumerate(bits):
+        symbols = original_symbols(item["cands"][0][0], item["perm"], item["layers"])
+        for layer, symbol in enumerate(symbols):
+            for b, bit in enumerate(table[symbol]):
                 assert got[layer * 8 + b] == (-LLR_MAX if bit else LLR_MAX)
     relaxed = sum(1 for item, (_, got) in zip(items[16:], seen[16:])
                   for i in range(32) if abs(got[i]) == LLR_MAX)
@@ -336,11 +372,14 @@ async def soft_erased(dut):
     starts = schedule(items, [0] * len(items))
     seen = await run_windows(dut, items, starts, rng)
     check_against_model(dut, items, starts, seen)
+    carrying = 0
     for item, (_, got) in zip(items, seen):
         if item["erase"]:
             assert got == [0] * 32
         else:
-            assert any(got)
+            carrying += any(got)
+    # an ordinary window whose minima all tie (QPSK, one layer) gives zeros as well
+    assert carrying >= len(items) // 2 - 2
 
 
 @cocotb.test()
@@ -356,10 +395,10 @@ async def soft_saturation(dut):
     check_against_model(dut, items, starts, seen)
     for item, (_, got) in zip(items, seen):
         d0, d1 = soft_model.min_distances(item["cands"], item["mod"])
-        for p in range(item["layers"]):
-            for b in range(2 * (item["mod"] + 1)):
-                i = p * 8 + b
-                value = got[item["perm"][p] * 8 + b]
+        for j in range(2 * item["layers"]):
+            for t in range(item["mod"] + 1):
+                i = j * soft_model.COLUMN_BITS + t
+                value = got[soft_model.output_index(item["perm"][j], t)]
                 if d0[i] is None or d1[i] is None or d0[i] != d1[i]:
                     assert abs(value) == LLR_MAX
                 else:
@@ -390,7 +429,7 @@ async def soft_float_max_log(dut):
             exp = int(np.floor(np.log2(nrec_value)))
             mant = int(nrec_value / 2.0**exp * 32768)
             scale = int(rng.integers(8, 40))
-            items.append(make_item(cands, 1, mod, scale, soft_model.nrec_code(mant, exp), 0, [0, 1, 2, 3]))
+            items.append(make_item(cands, 1, mod, scale, soft_model.nrec_code(mant, exp), 0, list(range(8))))
 
             gain = (1.0 / (2, 10)[mod]) * mant / 32768 * 2.0**exp * scale / 16 * 128
             ref = []
@@ -475,6 +514,91 @@ async def soft_reset_mid_traffic(dut):
         assert got == expected(items[n]), f"vector {n}"
     dut._log.info("reset in cycles %d to %d, %d vectors out of %d delivered", reset_start, reset_start + 1,
                   len(kept), len(items))
+
+
+def split_window(rng, mod):
+    """Four layers, survivors and discarded paths near the best path, and alternatives in all three slots.
+
+    A third of the alternatives lie below the best path, so they set the minima of bits outside
+    real columns 0 and 1 as well.
+    """
+    layers = 4
+    best = random_path(rng, layers, mod)
+    base = int(rng.integers(1 << 12, 1 << 18))
+    cands = [(best, base)]
+    for k in range(1, SLOTS):
+        if k in ALT_SLOTS:
+            fields = kbest_model.ALT_FIELDS - (k == ALT_SLOTS[-1])
+            cands.append(tuple(random_alternative(rng, mod, best, base + int(rng.integers(-(1 << 11), 1 << 12)))
+                               if n < fields else None for n in range(kbest_model.ALT_FIELDS)))
+        elif rng.random() < 0.3:
+            cands.append(None)
+        else:
+            path = list(best)
+            for j in rng.choice(8, size=int(rng.integers(1, 3)), replace=False):
+                path[j] = int(rng.choice(pam_levels(mod)))
+            cands.append((path, base + int(rng.integers(0, 1 << 13))))
+    scale = int(rng.integers(8, 32))
+    nrec = soft_model.nrec_code(int(rng.integers(1 << 15, 1 << 16)), -4 + int(np.log2((2, 10, 42, 170)[mod])))
+    return make_item(cands, layers, mod, scale, nrec, 0, SPLIT_PERM)
+
+
+def max_log_signs(item):
+    """Sign of every LLR (index l*8+b) by plain max-log over the window's full paths and the NR mapper's bits.
+
+    Alternatives are expanded to full paths here, apart from the model. Returns +1, -1, 0 for equal minima,
+    and the relaxed value where a bit has no counter-hypothesis.
+    """
+    table = nr_bit_table(item["mod"])
+    best = item["cands"][0][0]
+    paths = []
+    for index, cand in enumerate(item["cands"]):
+        if cand is None:
+            continue
+        if index in ALT_SLOTS:
+            paths += [([a0, a1] + best[2:], ped) for a0, a1, ped in (alt for alt in cand if alt is not None)]
+        else:
+            paths.append(cand)
+    best_bits = [table[symbol] for symbol in original_symbols(best, item["perm"], item["layers"])]
+    signs = {}
+    for layer in range(item["layers"]):
+        for b in range(2 * (item["mod"] + 1)):
+            minima = [None, None]
+            for path, ped in paths:
+                bit = table[original_symbols(path, item["perm"], item["layers"])[layer]][b]
+                if minima[bit] is None or ped < minima[bit]:
+                    minima[bit] = ped
+            if None in minima:
+                signs[layer * 8 + b] = (-LLR_MAX if best_bits[layer][b] else LLR_MAX)
+            else:
+                signs[layer * 8 + b] = int(np.sign(minima[1] - minima[0]))
+    return signs
+
+
+@cocotb.test()
+async def soft_alternatives_split_columns(dut):
+    """Alternatives in all three slots with the I and Q columns of every layer at scattered sorted positions."""
+    rng = np.random.default_rng(SEED_SOFT_ALTERNATIVES)
+    items = [split_window(rng, n % 4) for n in range(SPLIT_WINDOWS)]
+    starts = schedule(items, [0] * len(items))
+    seen = await run_windows(dut, items, starts, rng)
+    check_against_model(dut, items, starts, seen)
+
+    # the same signs by plain max-log, and alternatives that matter outside columns 0 and 1
+    decided_elsewhere = 0
+    for n, (item, (_, got)) in enumerate(zip(items, seen)):
+        for index, sign in max_log_signs(item).items():
+            if abs(sign) == LLR_MAX:
+                assert got[index] == sign, f"vector {n} llr {index}: {got[index]}, relaxed {sign}"
+            else:
+                assert int(np.sign(got[index])) in (sign, 0), f"vector {n} llr {index}: {got[index]}, sign {sign}"
+        without = [cand if k not in ALT_SLOTS else None for k, cand in enumerate(item["cands"])]
+        reduced = soft_model.soft_vector(without, item["layers"], item["mod"], item["scale"], item["nrec"], 0,
+                                         item["perm"])
+        outer = [soft_model.output_index(item["perm"][j], t) for j in range(2, 8) for t in range(item["mod"] + 1)]
+        decided_elsewhere += sum(got[i] != reduced[i] for i in outer)
+    dut._log.info("%d llrs of real columns 2 to 7 changed by the alternatives", decided_elsewhere)
+    assert decided_elsewhere > 0
 
 
 def test_soft():
