@@ -303,3 +303,128 @@ Checked and found sound: the widths of steps 1 to 3, the algebra of the 3x3
 minor, the zero channel, one to three layers with inactive layers in place,
 exact ties, the full reversal with orthogonal columns, the cadence, and the
 latency of 197 cycles against the limit of 200 and the 208-cycle credit.
+
+Real-valued sorted QR plan
+--------------------------
+
+The plan of a real-valued sorted QR (real SQRD order over the eight real
+columns from a front end that runs ahead of the array, 4-D, 3-D and 2-D
+Householder CORDIC steps, eight steps of six cycles, ``SLV_QR_LAT`` 52) is
+recorded in the chapter Real-valued sorted QR plan. It was reviewed by a
+reviewer who had no part in it and was given only the requirements and the
+plan, and who reran its study script and wrote separate checks. The plan is
+not built. Cases P1 to P4 have no known fix within the latency limit of 200
+cycles and an area near today's, so no test covers them yet. The fixes of P5
+to P11 are written into the plan, and the runs named below are the ones that
+must pass before its RTL is written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Case
+     - Failing case on the plan
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - The resolve cycle of a step (correction micro-step, compensation by
+       the 16-bit constant, carry-propagate add from the carry-save
+       followers) takes about 3,600 ps against 2,713 ps. A seventh cycle per
+       step gives ``SLV_QR_LAT`` 60 and a tile latency of 208, over 200, and
+       one merged pair fewer fails accuracy (ZF-SIC symbol error ratio 1.127
+       at 64-QAM and 1.146 at 256-QAM against 1.05).
+     - High
+     - None known.
+     - study rerun with an exact carry-save resolve, and synthesis of one
+       4-row group slice at 2.713 ns, before any RTL
+   * - P2
+     - Cycle 51 holds the resolve of step 8, the sign of row 7, rounding,
+       saturation and the column permutation into the output registers,
+       about 2,960 ps even from exact values, and 52 is the largest latency
+       allowed.
+     - High
+     - None known.
+     - timing report of the tail output path
+   * - P3
+     - The merged-pair path leaves out the cycle-dependent shift select, the
+       source-row select and the leader-column select, which take it to
+       2,750 to 2,870 ps.
+     - Medium
+     - Budget the selects or store pre-shifted copies, at more area.
+     - synthesis of one leader unit at the slow corner
+   * - P4
+     - The rotation arrays alone are estimated at about 3.9 million cells
+       per lane, so the whole design grows from about 2.3 to over 13.4
+       million cells. The front end's 64 multipliers of 17 x 17 bits add
+       about 350,000 cells per lane, and the 32 products of y and c do not
+       fit the shared bank.
+     - High
+     - None known. The engine in use stays until a plan near 0.3 million
+       cells per lane is found.
+     - synthesis of one main-array row and of the front end
+   * - P5
+     - Tile A starts at cycle 0 and tile B at 40. B's pivots 0 and 1 are
+       registered at 43 and 48, before A's permutation is formed at 51, so A
+       takes B's sorted columns 0 and 1.
+     - Medium
+     - The permutation and pivots 5 and 6 are copied into the output stage
+       at cycle 39 with rows 0 to 4.
+     - QR unit test with tiles exactly 40 cycles apart and different orders
+       and layer counts, against the model
+   * - P6
+     - R holds 255.99 while H accepts 256 per component. With every code at
+       -32768, R[0][0] saturates (true value 724) and at 256-QAM the norm of
+       z is 0.11 of the norm of c y.
+     - Medium
+     - The input contract is stated: real column norm below 256 and norm of
+       c y below 1,024, with the z-norm bound inside it.
+     - directed full-scale tile, and the invariant checks of the 10,000-tile
+       run inside the contract
+   * - P7
+     - The 5% rule was met on one seed only. Over seeds 1 to 6 the 256-QAM
+       ratio runs from 1.009 to 1.054.
+     - Medium
+     - The variant is confirmed on a pooled sample of named seeds.
+     - ``cd dv && python3 -m model.qr_real_study`` with the pooled seeds
+   * - P8
+     - Across a 57.5 dB column spread (amplitudes 15,000, 40, 30 and 20) the
+       weak diagonals shift to zero and the order is not the reversal.
+     - Low
+     - The order is stated to follow the norms only while the smallest
+       active diagonal exceeds the largest times 2^-16.
+     - directed reversal tiles at 37 dB and 57 dB
+   * - P9
+     - The rank-1 row of the plan was wrong. For every antenna at
+       4096 x [1, 0.5-0.25j, -0.75, 0.3j] the order is 6 1 5 3 0 2 4 7 with
+       diagonal codes 2458 12 0 1468 4 0 0 0, so the weakest column keeps its
+       norm at position 0 and the diagonal is zero at level 3 and at the root
+       levels.
+     - Low
+     - Row corrected. The K-best search must accept a zero diagonal at any
+       level, the root included.
+     - directed rank-1 tile through the QR engine and the K-best search
+   * - P10
+     - The study showed no variant with the requirements' starting point of
+       eight iterations and 16-bit words.
+     - Low
+     - Those rows are added to the study table.
+     - ``cd dv && python3 -m model.qr_real_study``
+   * - P11
+     - The statistics unit forms each layer's SINR from the R diagonal, but
+       the plan named only the soft-output unit as a consumer of the real
+       permutation.
+     - Low
+     - The statistics unit is named. It already takes a layer's figures from
+       the two real positions that hold its columns.
+     - ``unit/stats/test_stats.py`` stats_real_permutations
+
+Checked and found sound: the schedule's groups (rows already zero in every
+earlier sorted column, by hand and by the study script's check), the arrival
+of every pivot 1 to 17 cycles before its first use, the integer widths of the
+order front end apart from the 35-bit cross sums of G now stated, the working
+range at full scale, the cadence of the main and tail arrays at 40 cycles,
+the latency of 4 + 48 = 52 cycles against the limit, the zero column, the
+repeated columns, one layer, the zero channel, 15,000 stressed random tiles
+with a valid order and a nonnegative diagonal in every one, and the
+bit-exactness of the plan's text against its script apart from P1.
