@@ -243,3 +243,58 @@ Registers
 ---------
 
 .. include:: registers.rst
+
+Dropped quality records
+-----------------------
+
+Every tile that a lane detects, erased or not, gives one quality record. The
+record reaches the statistics unit ``SLV_LANE_IN_LAT + SLV_ST_REC_LAT`` cycles
+after the tile is issued (191 cycles with the current latencies), and it
+belongs to the accumulator set of its slot number's parity. After the commit
+that ends slot ``S`` in cycle ``C``, the set of ``S`` drains for 256 cycles and
+is then closed until the page of ``S`` is placed, 2,336 cycles after the
+commit, or later while another page is still being formed. The states and
+their cycles are given in the quality statistics unit chapter, section Set
+states.
+
+A record is dropped when, in the cycle in which it arrives, one of the
+following holds for its set:
+
+- the set is closed (cycles ``C + 257`` up to and including the placement
+  cycle of the page of ``S``);
+- the set is in drain (cycles ``C + 1`` to ``C + 256``) and the record's slot
+  is not ``S``;
+- the set is open and the record's slot is the set's ignored slot.
+
+A commit of a slot of the set's parity that finds at least one valid entry in
+its table while the set is draining or closed forms no page, and its slot
+becomes the set's ignored slot. The next commit that forms a page for the set
+removes the ignored slot.
+
+With slots of normal length no record is ever dropped. Drops occur only when
+commits of slots of the same parity come closer together than the drain and
+the formation of a page.
+
+Every dropped record adds 1 to counter STATS_DROPPED and sets IRQ_STATUS bit
+STATS_DROPPED, whether the record is erased or not. The records of up to three
+lanes can arrive in one cycle, and all of a cycle's dropped records are counted
+together. The counter and the status bit change at the edge that ends the cycle
+after the arrival. The counter saturates at ``0xFFFFFFFF``, and the status bit
+is set by every drop, also when the counter is saturated.
+
+The event log takes one STATS_DROPPED record per slot rather than one per
+dropped record. In a cycle with dropped records, the record of the lowest lane
+among them is the candidate. The candidate is sent to the log when no
+STATS_DROPPED record has been sent since reset, or when its slot differs from
+the slot of the last one sent, whether that one was kept or lost. The record
+holds the candidate's allocation and slot, and its stamp is ``time_count`` of
+the arrival cycle. The other dropped records of that cycle are counted but not
+considered for the log. A slot number that is dropped again 256 slots later,
+with no other slot dropped in between, is therefore not logged a second time.
+
+A dropped record adds to no sum and to neither the tiles nor the erased count
+of any page, and the page of ``S`` is not affected. The slot of the dropped
+records loses them. If its own commit found its set draining or closed, no page
+is formed for it. Otherwise its page is formed from the records that its set
+accepted, so the tiles and erased words of its allocations fall short by the
+dropped records.

@@ -3,7 +3,7 @@ access takes exactly the two APB cycles (setup and access) once the ports are
 enabled, because PREADY is held high from then on. Write data is merged by the
 PSTRB byte enables, so a byte lane whose strobe is low keeps its old value.
 This holds for every field, including the write-1-to-clear and clear bits, so
-IRQ_STATUS bits 8 and 9, CNT_CLEAR bits 8 to 11 and EVLOG_STATUS bit 8 take
+IRQ_STATUS bits 8 to 10, CNT_CLEAR bits 8 to 12 and EVLOG_STATUS bit 8 take
 effect only with ``PSTRB[1]`` set. PPROT is ignored. Bits that are not listed
 read as 0 and ignore writes.
 
@@ -57,17 +57,17 @@ Register map
      - IRQ_STATUS
      - W1C
      - 0
-     - ``[9:0]`` interrupt status, a 1 written clears the bit
+     - ``[10:0]`` interrupt status, a 1 written clears the bit
    * - ``0x018``
      - IRQ_MASK
      - RW
      - 0
-     - ``[9:0]`` interrupt enables, same bits as IRQ_STATUS
+     - ``[10:0]`` interrupt enables, same bits as IRQ_STATUS
    * - ``0x01C``
      - CNT_CLEAR
      - WO
      - 0
-     - ``[11:0]`` a 1 in bit ``n`` clears counter ``n``
+     - ``[12:0]`` a 1 in bit ``n`` clears counter ``n``
    * - ``0x020``
      - IN_DEADLINE
      - RW
@@ -100,7 +100,7 @@ Register map
      - CNT\ *n*
      - RO
      - 0
-     - event counter ``n`` (0 to 11), 32 bits, wraps to 0
+     - event counter ``n`` (0 to 12), 32 bits, see Counters
    * - ``0x100 + 16e + 4w``
      - SHADOW
      - RW
@@ -122,7 +122,7 @@ Register map
      - 0
      - word ``w`` (0 to 15) of the published statistics of allocation ``a``
 
-The holes are ``0x070`` to ``0x0FC`` and ``0x800`` to ``0xFFC``.
+The holes are ``0x074`` to ``0x0FC`` and ``0x800`` to ``0xFFC``.
 
 A write to SLOT_NEXT loads the slot number in the timing controller, and a read
 returns the number that the timing controller holds. A write of 1 to ARM arms
@@ -195,6 +195,9 @@ the table is captured.
    * - 9
      - STATS_READY
      - a statistics page that becomes readable
+   * - 10
+     - STATS_DROPPED
+     - a quality record dropped by the statistics unit
 
 The ``irq`` output is a flop that equals the OR of ``IRQ_STATUS & IRQ_MASK``
 as both stand after each clock edge.
@@ -241,8 +244,14 @@ as both stand after each clock edge.
    * - 11
      - STATS_OVERRUN
      - statistics pages replaced before software could read them
+   * - 12
+     - STATS_DROPPED
+     - quality records dropped by the statistics unit, see Dropped quality
+       records
 
-Counter addresses ``0x070`` to ``0x07C`` are holes.
+Counters 0 to 11 wrap from ``0xFFFFFFFF`` to 0. Counter STATS_DROPPED
+saturates at ``0xFFFFFFFF`` and stays there until it is cleared. Counter
+addresses ``0x074`` to ``0x07C`` are holes.
 
 Allocation entries
 ~~~~~~~~~~~~~~~~~~
@@ -456,9 +465,15 @@ Fields that a kind does not name are 0.
      - SYM_SEQ
      - slot (active slot), symbol (the index the symbol is detected under)
      - the handshake of the symbol's first beat
+   * - 8
+     - STATS_DROPPED
+     - alloc, slot (of the dropped quality record)
+     - the cycle in which the dropped record reaches the statistics unit
 
 Erased tiles and invalid descriptors are counted but not logged, because there
-can be one per tile or per entry. Records of conditions in one cycle enter the
+can be one per tile or per entry. For the same reason a STATS_DROPPED record is
+written once per slot rather than once per dropped record, as described in
+Dropped quality records. Records of conditions in one cycle enter the
 log together, in increasing kind order, and records of different cycles enter
 in the order of their cycles. A record is readable by an access whose setup
 cycle follows the cycle of its condition by 3 cycles (``SLV_EVLOG_LAT``) or more.
@@ -567,7 +582,8 @@ cycle). Where it meets other activity in that cycle, the result is as follows.
      - the value before the increment
    * - CNT_CLEAR bit ``n`` in the cycle counter ``n`` increments
      - cleared first, then counted, so the counter reads 1 (or the number of
-       invalid entries of that commit for INVALID_DESC)
+       invalid entries of that commit for INVALID_DESC, or of records dropped
+       in that cycle for STATS_DROPPED)
    * - IRQ_STATUS write of 1 in the cycle an event sets the same bit
      - the bit stays set
    * - IRQ_MASK write in the cycle an event sets a status bit

@@ -518,8 +518,8 @@ carries with the symbol's cycle stamp. The events do not change the data path,
 so a late symbol is still detected and a late beat is still delivered. The
 rules are given in the register map, sections Deadlines and Event log.
 
-Late inputs, late outputs, skipped slots, late channel packets and the three
-framing errors are also written to the event log in the host interface, a
+Late inputs, late outputs, skipped slots, late channel packets, the three
+framing errors and dropped quality records are also written to the event log in the host interface, a
 queue of 16 records in flops. Each record holds the kind, the fields that name
 the allocation, symbol and slot, and ``time_count`` of the cycle of its
 condition. The sources report their events with fixed delays, and the host
@@ -562,6 +562,11 @@ Error policy
    * - Last beat of an allocation in a symbol after the allocation's deadline
      - Late-output event, counted, logged, interrupt status bit. The beat is
        delivered.
+   * - Quality record of a slot whose statistics set is closed, or still
+       draining or open for another slot
+     - Record dropped, counted in STATS_DROPPED, interrupt status bit, logged
+       once per slot. The rule is given in the interface document, section
+       Dropped quality records.
    * - Event record that does not fit in the event log
      - Dropped, counted, lost bit and interrupt status bit. The records of the
        lowest kinds are kept.

@@ -138,6 +138,10 @@ module slv_top (
   wire [SLV_ST_SEQ_W-1:0]              st_seq;
   wire                                 st_ev_publish;
   wire                                 st_ev_overrun;
+  wire [SLV_EV_DROP_W-1:0]             st_ev_drop;
+  wire                                 st_ev_drop_log;
+  wire [SLV_ALLOC_W-1:0]               st_ev_drop_alloc;
+  wire [SLV_SLOT_W-1:0]                st_ev_drop_slot;
   wire                                  out_ev_late_output;
   wire [SLV_ALLOC_W-1:0]                out_ev_alloc;
   wire [SLV_RNTI_W-1:0]                 out_ev_rnti;
@@ -203,6 +207,10 @@ module slv_top (
       .st_seq         (st_seq),
       .st_ev_publish  (st_ev_publish),
       .st_ev_overrun  (st_ev_overrun),
+      .st_ev_drop     (st_ev_drop),
+      .st_ev_drop_log (st_ev_drop_log),
+      .st_ev_drop_alloc(st_ev_drop_alloc),
+      .st_ev_drop_slot(st_ev_drop_slot),
       .irq            (irq)
   );
 
@@ -379,7 +387,11 @@ module slv_top (
       .st_front_slot  (st_front_slot),
       .st_seq         (st_seq),
       .st_ev_publish  (st_ev_publish),
-      .st_ev_overrun  (st_ev_overrun)
+      .st_ev_overrun  (st_ev_overrun),
+      .st_ev_drop     (st_ev_drop),
+      .st_ev_drop_log (st_ev_drop_log),
+      .st_ev_drop_alloc(st_ev_drop_alloc),
+      .st_ev_drop_slot(st_ev_drop_slot)
   );
 
 endmodule

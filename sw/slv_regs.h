@@ -43,7 +43,8 @@
 #define SLV_CNT_LATE_OUTPUT 9
 #define SLV_CNT_EVLOG_LOST 10
 #define SLV_CNT_STATS_OVERRUN 11
-#define SLV_NUM_CNT 12
+#define SLV_CNT_STATS_DROPPED 12
+#define SLV_NUM_CNT 13
 #define SLV_CNT_SLOTS 16
 #define SLV_CNT_W 32
 #define SLV_REG_CNT(n) (SLV_REG_CNT_BASE + 4u * (unsigned)(n))
@@ -59,8 +60,9 @@
 #define SLV_IRQ_LATE_OUTPUT 7
 #define SLV_IRQ_EVLOG_LOST 8
 #define SLV_IRQ_STATS_READY 9
-#define SLV_NUM_IRQ 10
-#define SLV_IRQ_ALL_MASK 0x3FFu
+#define SLV_IRQ_STATS_DROPPED 10
+#define SLV_NUM_IRQ 11
+#define SLV_IRQ_ALL_MASK 0x7FFu
 
 /* status fields */
 #define SLV_ST_ARMED 0
@@ -144,6 +146,7 @@
 #define SLV_LOG_TLAST_MISSING 5
 #define SLV_LOG_EARLY_END 6
 #define SLV_LOG_SYM_SEQ 7
+#define SLV_LOG_STATS_DROPPED 8
 
 /* quality statistics */
 #define SLV_SS_READY 0

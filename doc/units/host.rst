@@ -21,7 +21,7 @@ Structure
    * - ``slv_host``
      - registered address decode, PSLVERR, read data multiplexer, ALLOC_COUNT,
        ARM, SLOT_NEXT load pulse, IN_DEADLINE, IRQ_STATUS, IRQ_MASK, ``irq``,
-       twelve 32-bit counters, alignment of the event records, EVLOG_STATUS,
+       thirteen 32-bit counters, alignment of the event records, EVLOG_STATUS,
        STATS_STATUS and STATS_ACK
    * - ``slv_host_tables``
      - shadow, pending and active tables, descriptor word packing, validation,
@@ -75,7 +75,12 @@ after the condition (``SLV_EVLOG_LAT``), with ``time_count`` of the condition
 cycle as their stamp. The counters and interrupt bits are fed by the pulses as
 they arrive, so counters 8 and 9 and IRQ_STATUS bits 6 and 7 change at the
 edge that ends the cycle 3 (late input) or 1 (late output) cycles after the
-condition.
+condition. Counter STATS_DROPPED and IRQ_STATUS bit STATS_DROPPED change at
+the edge that ends the cycle after the dropped record's arrival.
+
+Counter STATS_DROPPED adds the number on ``st_ev_drop`` (0 to 3) and holds at
+``0xFFFFFFFF`` instead of wrapping. Its adder keeps the carry, which selects
+all ones. The other twelve counters wrap.
 
 .. list-table::
    :header-rows: 1
@@ -98,6 +103,9 @@ condition.
    * - TLAST_MISSING, EARLY_END, SYM_SEQ
      - ``ing_ev_tlast_missing``, ``ing_ev_early_end``, ``ing_ev_sym_seq``
      - ``ing_ev_sym``, ``ing_ev_slot``
+   * - STATS_DROPPED
+     - ``st_ev_drop_log``
+     - ``st_ev_drop_alloc``, ``st_ev_drop_slot``
 
 Event log
 ---------
@@ -105,12 +113,14 @@ Event log
 The log is a circular buffer of 16 records with 5-bit read and write pointers,
 and its level is their difference. A record is stored as bits 23 to 0 of word 0
 and the RNTI (40 bits) with its 64-bit stamp. The arrivals of one cycle are
-ranked by a prefix sum over the seven kinds, lowest kind first, and an arrival
+ranked by a prefix sum over the eight kinds, lowest kind first, and an arrival
 is kept when its rank is below the room, which is 16 less the level plus 1 when
 a read of EVLOG_DATA3 removes a record in the same cycle. The kept arrivals are
 packed by rank, and entry ``e`` takes the arrival of rank ``e`` less the write
-pointer, so up to seven records are written in one cycle with no search. The
-write pointer advances by the number kept and the read pointer by the removal.
+pointer, so up to eight records are written in one cycle with no search. The
+ranks are 3 bits wide, and the kept and lost counts 4 bits, because all eight
+kinds can arrive together. The write pointer advances by the number kept and
+the read pointer by the removal.
 The number refused is added to counter EVLOG_LOST and sets EVLOG_STATUS bit 8
 and IRQ_STATUS bit EVLOG_LOST at the same edge.
 
@@ -213,6 +223,14 @@ Interface
      - in
      - 1
      - pulses for IRQ_STATUS bit STATS_READY and counter STATS_OVERRUN
+   * - ``st_ev_drop``
+     - in
+     - 2
+     - records dropped by the statistics unit, one cycle after their arrival
+   * - ``st_ev_drop_log``, ``st_ev_drop_alloc``, ``st_ev_drop_slot``
+     - in
+     - 1, 4, 8
+     - STATS_DROPPED record to log, one cycle after its condition
    * - ``irq``
      - out
      - 1
@@ -269,7 +287,10 @@ that the log never holds more than 16 records, that its level equals the
 records kept less the records removed, that a removal takes a present record,
 that every arrival is either kept or counted as lost, that records are lost
 only when the log is full, that a loss sets the lost bit and IRQ_STATUS bit
-EVLOG_LOST, and that the stamps in the log never decrease.
+EVLOG_LOST, and that the stamps in the log never decrease. For counter
+STATS_DROPPED it checks that every drop sets IRQ_STATUS bit STATS_DROPPED, that
+the counter adds exactly the drops reported when it is not cleared, and that it
+holds at ``0xFFFFFFFF`` when the sum would pass it.
 
 .. list-table:: Results of ``cd dv && SLV_BUILD_DIR=<build> python3 -m pytest -q tests/unit/host``
    :header-rows: 1
@@ -289,6 +310,12 @@ EVLOG_LOST, and that the stamps in the log never decrease.
      - counter read, clear and W1C in the cycle of an event, each interrupt bit
        masked alone
      - pass
+   * - ``host_dropped_records``
+     - STATS_DROPPED counting one to three drops a cycle, a read in the cycle
+       of a drop, CNT_CLEAR bit 12 and its byte lane, IRQ_STATUS and IRQ_MASK
+       bit STATS_DROPPED and ``irq``, the kind 8 record and its place after
+       the other kinds of the same cycle
+     - pass
    * - ``host_capture_commit_tables``
      - commit one cycle after capture, a count shrinking from 5 to 3, an
        unarmed slot, ARM and shadow writes in the capture cycle, a replaced
@@ -306,8 +333,8 @@ EVLOG_LOST, and that the stamps in the log never decrease.
        more on their way, a read on the first ready cycle
      - pass
    * - ``host_event_log_rules``
-     - seven kinds in one condition cycle, a full log with room for two of six
-       arrivals, a read of a full log in the cycle of an arrival, removal of
+     - all eight kinds in one condition cycle, a full log with room for two of six
+       arrivals, room for one with STATS_DROPPED lost, eight records lost at one edge, a read of a full log in the cycle of an arrival, removal of
        the last record in the cycle of an arrival, an arrival at an empty log
        in the cycle of a read, the lost bit in byte lane 1 and its clear in the
        cycle of a loss, 1,500 cycles of random pulses and reads
@@ -316,14 +343,19 @@ EVLOG_LOST, and that the stamps in the log never decrease.
      - 1,200 back-to-back transfers over the whole map, some held by a low
        ``port_en``, some followed at once by a read of the same address
      - pass
+   * - ``test_model_dropped_counter_holds``
+     - the register model alone: STATS_DROPPED holds at ``0xFFFFFFFF``
+     - pass
    * - ``test_header_matches_include``
      - every constant of ``sw/slv_regs.h`` against ``slv_regs.vh``, and every
        field mask against its shift and width
      - pass
 
 With ``SLV_COVERAGE=1`` set for the same command, the record that
-``verilator_coverage --write-info`` writes shows every line and every branch of
-the unit covered (137 of 137 and 69 of 69 in ``slv_host.v``, 85 of 85 and 20 of
-20 in ``slv_host_tables.v``, 26 of 26 and 14 of 14 in ``slv_host_evlog.v``).
+``verilator_coverage --write-info`` writes shows 137 of 137 lines and 70 of 71
+branches in ``slv_host.v``, 85 of 85 and 20 of 20 in ``slv_host_tables.v`` and
+26 of 26 and 14 of 14 in ``slv_host_evlog.v``. The branch that is not reached
+was not identified.
 
-The counter wrap from ``0xFFFFFFFF`` to 0 is not reached in simulation.
+The counter wrap from ``0xFFFFFFFF`` to 0 and the saturation of STATS_DROPPED
+are not reached in simulation.

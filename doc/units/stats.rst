@@ -5,8 +5,8 @@ Every lane measures each tile it detects and hands the quality statistics
 unit (``slv_stats``) one record per tile. The record carries the tile's R
 diagonal, its noise reciprocal, and the residual and signal energy of the
 best path at each real level, summed over the tile's valid vectors. The unit
-undoes the column permutation and accumulates the records per allocation and
-original layer in two accumulator sets, selected by the parity of the slot
+undoes the real-column permutation and accumulates the records per allocation
+and original layer in two accumulator sets, selected by the parity of the slot
 number. A fixed time after the commit that ends a slot, it forms the slot's
 post-detection SINR and EVM for every layer of every allocation and publishes
 them as a statistics page for software. The register side of the page is
@@ -67,7 +67,7 @@ SLV_ST_Q_LAT``, with ``SLV_ST_Q_LAT`` = 15 cycles from the candidate window of
 vector 3 to the record. With the current latencies it is 188 cycles. The
 field positions are held in ``rtl/include/slv_stats.vh``.
 
-.. list-table:: Record, ``SLV_ST_REC_W`` = 751 bits
+.. list-table:: Record, ``SLV_ST_REC_W`` = 767 bits
    :header-rows: 1
 
    * - Field
@@ -80,26 +80,33 @@ field positions are held in ``rtl/include/slv_stats.vh``.
      - ``[11:4]``
      - slot number from the descriptor
    * - perm
-     - ``[19:12]``
-     - original layer of sorted position ``p`` at ``[2p+1:2p]`` of the field
+     - ``[35:12]``
+     - original real column of sorted real position ``j`` at ``[3j+2:3j]`` of
+       the field (``SLV_PERM_W`` = 24)
    * - vmask
-     - ``[23:20]``
+     - ``[39:36]``
      - valid mask from the descriptor
    * - erase
-     - ``[24]``
+     - ``[40]``
      - erased tile
    * - nrec
-     - ``[46:25]``
+     - ``[62:41]``
      - noise reciprocal from the descriptor, the one the tile was detected with
    * - rdiag
-     - ``[174:47]``
-     - ``r_ii`` at ``47 + 16i``, 16 bits signed (never negative)
+     - ``[190:63]``
+     - ``r_ii`` at ``63 + 16i``, 16 bits signed (never negative)
    * - res
-     - ``[430:175]``
-     - residual energy of row ``i`` at ``175 + 32i``, 32 bits unsigned
+     - ``[446:191]``
+     - residual energy of row ``i`` at ``191 + 32i``, 32 bits unsigned
    * - sig
-     - ``[750:431]``
-     - signal energy of row ``i`` at ``431 + 40i``, 40 bits unsigned
+     - ``[766:447]``
+     - signal energy of row ``i`` at ``447 + 40i``, 40 bits unsigned
+
+Sorted real position ``j`` is tree level ``j + 1`` and row ``j`` of R. Original
+real column ``2l`` is the in-phase and ``2l + 1`` the quadrature column of layer
+``l``. Positions ``j >= 2 * layers`` hold their own index, and the active
+positions hold the active columns in any order. The checker asserts that the
+field of every record is a permutation of 0 to 7.
 
 Accumulation
 ------------
@@ -108,9 +115,11 @@ Entries
 ~~~~~~~
 
 Each of the two sets holds one entry per allocation (16) and original layer
-(4). The set of a record is bit 0 of its slot number. A record that is
-accumulated and not erased adds, for every sorted position ``p`` (0 to 3), to
-the entry of its allocation and layer ``perm[p]``:
+(4). The set of a record is bit 0 of its slot number. For original layer ``l``
+(0 to 3), let ``j`` and ``k`` be the sorted real positions whose perm entries
+are ``2l`` and ``2l + 1``, wherever they sit. A record that is accumulated and
+not erased adds, for every layer ``l``, to the entry of its allocation and
+layer ``l``:
 
 .. list-table::
    :header-rows: 1
@@ -120,17 +129,20 @@ the entry of its allocation and layer ``perm[p]``:
      - Width
      - Largest value in one slot
    * - ``R2``
-     - ``r_(2p,2p)^2 + r_(2p+1,2p+1)^2``
+     - ``r_(j,j)^2 + r_(k,k)^2``
      - 45
      - 2 x 32767^2 x 11466 < 2^44.49
    * - ``RES``
-     - ``res_(2p) + res_(2p+1)``
+     - ``res_j + res_k``
      - 47
      - 8 x 32767^2 x 11466 < 2^46.49
    * - ``SIG``
-     - ``sig_(2p) + sig_(2p+1)``
+     - ``sig_j + sig_k``
      - 55
      - 8 x 32767^2 x 225 x 11466 < 2^54.30
+
+Layers at or above the allocation's layer count take the idle positions, whose
+energies are 0 and whose R2 sums are never published.
 
 Per allocation, each set also holds:
 
@@ -153,9 +165,7 @@ Per allocation, each set also holds:
 
 The largest allocation (273 PRB, 14 symbols) has 819 x 14 = 11,466 tiles in a
 slot, and every tile gives exactly one record, so no accumulator and no count
-can wrap within a slot. The bound assumes that each entry receives at most one
-record per tile, which holds when ``perm`` is a permutation, as the QR engine
-always delivers.
+can wrap within a slot. Each entry receives exactly one update per record.
 
 Set states
 ~~~~~~~~~~
@@ -181,10 +191,11 @@ all 16 entries. A set is in one of three states:
      - ``C + 257`` to ``t_pub``
      - dropped
 
-A record arrives in the cycle in which its ``lane_st_valid`` is high. Dropped
-records are not counted anywhere. The drain of 256 cycles covers the last
-tile of the slot, which is issued before the commit and whose record arrives
-``SLV_LANE_IN_LAT + SLV_ST_REC_LAT`` (191) cycles after its issue.
+A record arrives in the cycle in which its ``lane_st_valid`` is high. The
+drain of 256 cycles covers the last tile of the slot, which is issued before
+the commit and whose record arrives ``SLV_LANE_IN_LAT + SLV_ST_REC_LAT`` (191)
+cycles after its issue. A dropped record is counted as described under Dropped
+records.
 
 Commits
 ~~~~~~~
@@ -210,6 +221,21 @@ When two commits that form pages come closer together than 2,336 cycles, the
 second page is therefore formed after the first and placed 2,049 cycles after
 it at the earliest. Because only two sets exist and a commit forms a page only
 for an open set, at most two pages are ever outstanding.
+
+Dropped records
+~~~~~~~~~~~~~~~
+
+A record that arrives while its set is closed, while its set drains another
+slot, or while its set is open and the record's slot is the ignored slot is
+dropped. It adds to no sum and no count. Every dropped record, erased or not,
+is counted on ``st_ev_drop``, which gives the number of records dropped in the
+cycle before (0 to 3). ``st_ev_drop_log`` is high in the same cycle when the
+lowest lane among the dropped records of the cycle before carries a slot other
+than the last one reported on ``st_ev_drop_log`` since reset, or when none has
+been reported yet. ``st_ev_drop_alloc`` and ``st_ev_drop_slot`` then hold that
+record's allocation and slot. The host counts the drops in counter
+STATS_DROPPED and logs the reports as STATS_DROPPED records, as the interface
+document describes in section Dropped quality records.
 
 Arithmetic
 ----------
@@ -356,9 +382,9 @@ Interface
      - in
      - one record of lane ``l`` in this cycle
    * - ``lane_st_rec``
-     - 3 x 751
+     - 3 x 767
      - in
-     - record of lane ``l`` at bit ``751 l``
+     - record of lane ``l`` at bit ``767 l``
    * - ``tm_commit``
      - 1
      - in
@@ -400,6 +426,18 @@ Interface
      - 1
      - out
      - a waiting page is replaced in this cycle
+   * - ``st_ev_drop``
+     - 2
+     - out
+     - number of records dropped in the cycle before
+   * - ``st_ev_drop_log``
+     - 1
+     - out
+     - a dropped record of a new slot in the cycle before, to be logged
+   * - ``st_ev_drop_alloc``, ``st_ev_drop_slot``
+     - 4, 8
+     - out
+     - allocation and slot of that record
 
 The unit never refuses a record. Records of one lane must be at least 16
 cycles apart, and the records of all lanes together must not exceed one per
@@ -416,11 +454,12 @@ Structure
      - Content
    * - ``slv_stats``
      - record fields, acceptance, set states and timers, captured tables,
-       tile and erased counts, noise reciprocals, formation order
+       tile and erased counts, noise reciprocals, formation order, dropped
+       records
    * - ``slv_stats_acc``
-     - hold register per lane, serializer, read-modify-write pipeline,
-       accumulator macros behind ``slv_ram_1r1w``, entry valid flops,
-       forwarding
+     - inverse permutation, hold register per lane, serializer,
+       read-modify-write pipeline, accumulator macros behind
+       ``slv_ram_1r1w``, entry valid flops
    * - ``slv_stats_form``
      - formation sequence, SINR product and normalization, page words
    * - ``slv_stats_div``
@@ -434,20 +473,22 @@ Structure
 Accumulator pipeline
 ~~~~~~~~~~~~~~~~~~~~
 
-An accepted record that is not erased is stored in its lane's hold register,
-with the energies of the two levels of each sorted position already summed.
-The serializer takes the lowest occupied lane and issues one position per
-cycle, so a record takes 4 cycles and the next one follows at once. Each
-update reads its entry (cycle 0), squares the two diagonal entries while the
-macro returns the word (cycle 1), adds (cycle 2) and writes (cycle 3).
+An accepted record that is not erased is stored in its lane's hold register.
+On the way in, the perm field is inverted, so the hold register keeps, for each
+original real column, the sorted position that holds it. The serializer takes
+the lowest occupied lane and issues one layer per cycle, layers 0 to 3 in
+order, so a record takes 4 cycles and the next one follows at once. Each
+update selects the two positions of its layer and reads its entry (cycle 0),
+squares the two diagonal entries and sums the two energies while the macro
+returns the word (cycle 1), adds (cycle 2) and writes (cycle 3).
 
-The read of cycle 0 does not see the writes of the next three cycles. These
-arise when two records of one allocation follow each other and a layer sits 1
-to 3 positions earlier in the second permutation than in the first. The adder
-therefore takes the newest of the word in the write stage, the words written
-in the two cycles before, and the macro word, compared by entry address. A
-formation read has priority over the serializer, which then waits one cycle.
-The formation reads a set only after its drain, when no update of it is left.
+The read of cycle 0 does not see the writes of the next three cycles. Because
+every record updates its layers in the same order, two updates of one entry
+are always at least four cycles apart, so the read always finds the
+earlier update written and no forwarding is needed, whatever the
+permutations. A formation read has priority over the serializer, which then
+waits one cycle. The formation reads a set only after its drain, when no
+update of it is left.
 
 The sums are 45, 47 and 55 bits wide, packed into one 192-bit word of three
 ``fakeregfile_128x64`` macros, 128 entries deep (set, allocation, layer).
@@ -529,6 +570,17 @@ and ``slv_stats_acc_chk`` to ``slv_stats_acc``.
    * - ``a_waiting_ready``, ``a_overrun_waiting``
      - a page waits only behind a front page, and an overrun only replaces a
        waiting page
+   * - ``a_drop_closed``
+     - a record that arrives while its set is closed is dropped
+   * - ``a_every_record``
+     - every record of a cycle is either counted in a tiles or erased count or
+       reported on ``st_ev_drop`` one cycle later
+   * - ``a_drop_log_new_slot``, ``a_drop_log_repeat``
+     - the lowest lane's dropped record is reported to the log, with its
+       allocation and slot, exactly when its slot differs from the last one
+       reported
+   * - ``a_perm_valid``
+     - the perm field of every record is a permutation of 0 to 7
    * - ``a_forward``
      - every accumulator write equals the previous value of the entry, kept in
        a shadow copy in the checker, plus the update
@@ -545,9 +597,9 @@ The unit test is ``dv/tests/unit/stats/test_stats.py``, run with
 (``dv/tests/unit/stats/stats_unit_model.py``) is written from this chapter: it
 takes the same inputs cycle by cycle and predicts every output in every
 cycle. The testbench compares ``st_ready``, ``st_waiting``, ``st_seq``,
-``st_front_slot``, both event pulses and ``st_rd_data`` in every cycle, with
-``host_st_rd_word`` stepping through all 256 page words. Both checkers are
-compiled in.
+``st_front_slot``, the event pulses, ``st_ev_drop``, ``st_ev_drop_log`` with
+its fields, and ``st_rd_data`` in every cycle, with ``host_st_rd_word``
+stepping through all 256 page words. Both checkers are compiled in.
 
 .. list-table::
    :header-rows: 1
@@ -557,8 +609,8 @@ compiled in.
      - Result
    * - ``stats_forwarding_layers_erased``
      - one allocation from all three lanes in one cycle and in consecutive
-       cycles at full scale, with permutations that put one layer 1, 2 and 3
-       update slots apart and fully reversed ones; two and three layers;
+       cycles at full scale, with several permutations and fully reversed
+       ones; two and three layers;
        erased tiles; an allocation without tiles; an invalid entry with
        records; records of the drain, of the other set and of another slot of
        the same parity
@@ -579,9 +631,14 @@ compiled in.
        first cycle after reset, then a slot with clean sums and publication
        number 1
      - pass
-
-Each of the three forwarding sources was disabled in turn in a copy of the
-RTL, and every such copy failed the test at ``a_forward``.
+   * - ``stats_dropped_records``
+     - drops from several lanes in one cycle, a slot reported to the log once,
+       erased drops, the ignored slot, reset
+     - pass
+   * - ``stats_real_permutations``
+     - real-column permutations that split a layer's in-phase and quadrature
+       columns over any two levels, back to back at full scale
+     - pass
 
 The record of the lane is tested by ``dv/tests/unit/lane/test_lane_quality.py``
 (``cd dv && python3 -m pytest -q tests/unit/lane``). It builds the whole
@@ -616,15 +673,17 @@ Synthesis
    * - Figure
      - Value
    * - cells
-     - 57,292
+     - 55,536
    * - registers
-     - 17,496
+     - 17,320
    * - area, three ``fakeregfile_128x64`` macros included
-     - 9,426 um2
+     - 9,343 um2
    * - setup slack, layout estimate
-     - +1 ps
+     - +6 ps
+   * - setup slack inside the unit, layout estimate
+     - +27 ps, from the energy pair of cycle 1 to its sum
    * - worst setup slack, ideal clock and fan-out wires, before buffering
-     - -122 ps, at the 16 x 8 partial products of the SINR
+     - -50 ps, at the three-input ``R2`` sum of cycle 2
    * - latest path by the layout estimate
      - ``host_st_rd_word`` to ``st_rd_data``, the combinational page read
 
@@ -662,8 +721,9 @@ Known limitations
   so the host's read path runs through a 256-word mux of three buffers. It
   meets the clock by the layout estimate with the port budgets of the
   constraints, with no margin.
-- Records that a set drops (closed set, other slot of the same parity,
-  ignored slot) are not counted anywhere.
+- A slot that is dropped again 256 slot numbers later, with no other slot
+  dropped in between, is not reported to the log a second time. Its drops are
+  still counted.
 - The page has not been checked in the full design.
 
 Status: formats complete

@@ -32,7 +32,9 @@ EXP_MAX = 31
 SATURATED = (1 << MANT_W) - 1 | (EXP_MAX << MANT_W)
 
 # cycles from issue to the record, and the set and page timeline after a commit
-RECORD_DELAY = 186
+ST_Q_LAT = spec.read_includes(("slv_params.vh", "slv_stats.vh"))["SLV_ST_Q_LAT"]
+ST_REC_LAT = spec.SLV_QR_LAT + spec.SLV_KB_LAT + 3 * spec.SLV_VEC_PERIOD + ST_Q_LAT
+RECORD_DELAY = spec.SLV_LANE_IN_LAT + ST_REC_LAT
 DRAIN = 256
 FORM_START = 288
 FORM_CYCLES = 2048
@@ -48,7 +50,11 @@ COMMIT_OFFSET = {"strobe": 2, "symbol end": 1, "waiting": -1}
 
 @dataclass
 class Record:
-    """One lane record: energies by real row, summed over the tile's valid vectors."""
+    """One lane record: energies by real row, summed over the tile's valid vectors.
+
+    perm holds the original real column at each sorted real position (0 to 7);
+    column 2l is the in-phase and 2l+1 the quadrature part of layer l.
+    """
     alloc: int
     slot: int
     perm: list
@@ -94,7 +100,7 @@ def tile_record(h, y, layers, mod, vmask, nrec, alloc=0, slot=0, erase=False):
     gives a record with its flag set and no energies, since none is used.
     """
     if erase:
-        return Record(alloc, slot & 0xFF, list(range(LAYERS)), vmask, True, nrec)
+        return Record(alloc, slot & 0xFF, list(range(LEVELS)), vmask, True, nrec)
     r, z, perm = qr_model.qr_tile(h, y, layers, mod)
     record = Record(alloc, slot & 0xFF, [int(p) for p in perm], vmask, False, nrec)
     record.rdiag = [int(r[i][i]) for i in range(LEVELS)]
@@ -293,7 +299,7 @@ class StatsModel:
                                  "cannot be placed in time")
             nrec = 0 if tile.nvar is None else nrec_model.nrec_word(tile.nvar)
             if tile.erase or not lane_values:
-                record = Record(tile.alloc, tile.slot & 0xFF, list(range(LAYERS)), tile.vmask, tile.erase, nrec)
+                record = Record(tile.alloc, tile.slot & 0xFF, list(range(LEVELS)), tile.vmask, tile.erase, nrec)
             else:
                 h = np.array([[complex(i, q) for i, q in row] for row in tile.h])
                 y = np.array([[complex(i, q) for i, q in vector] for vector in tile.y])
@@ -323,6 +329,8 @@ class StatsModel:
         self.ready_events = []
         self.overruns = []
         self.formed = []
+        self.dropped = []
+        self.drop_reports = []
         self.read_results = {}
         resets = sorted(self.resets)
         events = []
@@ -374,20 +382,34 @@ class StatsModel:
         self.ready = False
         self.overrun_count = 0
         self.last_place = None
+        self.last_drop_slot = None
+        self.last_drop_cycle = None
 
     def _next_place(self):
         if not self.outstanding:
             return None
         return self.outstanding[0].place
 
+    def _drop(self, record, cycle):
+        """Count a dropped record; the first one of a cycle is reported when its slot differs from the last report.
+
+        Records of one cycle come in the order given, which stands for lane order.
+        """
+        self.dropped.append((cycle, record))
+        if cycle == self.last_drop_cycle:
+            return
+        self.last_drop_cycle = cycle
+        if record.slot != self.last_drop_slot:
+            self.last_drop_slot = record.slot
+            self.drop_reports.append((cycle, record.alloc, record.slot))
+
     def _record(self, record, cycle):
         target = self.sets[record.slot & 1]
         state = target.state(cycle)
-        if state == "open" and record.slot == target.ignored:
-            return
-        if state == "drain" and record.slot != target.page.slot:
-            return
-        if state == "closed":
+        ignored = state == "open" and record.slot == target.ignored
+        other_slot = state == "drain" and record.slot != target.page.slot
+        if ignored or other_slot or state == "closed":
+            self._drop(record, cycle)
             return
         alloc = record.alloc
         if record.erase:
@@ -395,12 +417,12 @@ class StatsModel:
             return
         target.tiles[alloc] += 1
         target.nrec[alloc] = record.nrec
-        for position in range(LAYERS):
-            entry = target.entries[alloc][record.perm[position]]
-            low, high = 2 * position, 2 * position + 1
-            entry.r2 += record.rdiag[low] ** 2 + record.rdiag[high] ** 2
-            entry.res += record.res[low] + record.res[high]
-            entry.sig += record.sig[low] + record.sig[high]
+        # a layer's two real columns may sit at any two levels
+        for level in range(LEVELS):
+            entry = target.entries[alloc][record.perm[level] // 2]
+            entry.r2 += record.rdiag[level] ** 2
+            entry.res += record.res[level]
+            entry.sig += record.sig[level]
             if entry.r2 >> R2_W or entry.res >> RES_ACC_W or entry.sig >> SIG_ACC_W:
                 raise OverflowError(f"an accumulator of allocation {alloc} leaves its width")
         if target.tiles[alloc] >> COUNT_W:

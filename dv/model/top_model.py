@@ -202,7 +202,7 @@ def decode_record(words):
 LOG_KIND_NAMES = {spec.SLV_LOG_LATE_INPUT: "LATE_INPUT", spec.SLV_LOG_LATE_OUTPUT: "LATE_OUTPUT",
                   spec.SLV_LOG_SLOT_SKIPPED: "SLOT_SKIPPED", spec.SLV_LOG_LATE_CHAN: "LATE_CHAN",
                   spec.SLV_LOG_TLAST_MISSING: "TLAST_MISSING", spec.SLV_LOG_EARLY_END: "EARLY_END",
-                  spec.SLV_LOG_SYM_SEQ: "SYM_SEQ"}
+                  spec.SLV_LOG_SYM_SEQ: "SYM_SEQ", spec.SLV_LOG_STATS_DROPPED: "STATS_DROPPED"}
 
 
 @dataclass
@@ -780,13 +780,13 @@ def check_stream_invariants(observed, resets=()):
 # deadline checks and event log, log side
 
 EVENT_COUNTERS = {"LATE_INPUT": spec.SLV_CNT_LATE_INPUT, "LATE_OUTPUT": spec.SLV_CNT_LATE_OUTPUT,
-                  "EVLOG_LOST": spec.SLV_CNT_EVLOG_LOST}
+                  "EVLOG_LOST": spec.SLV_CNT_EVLOG_LOST, "STATS_DROPPED": spec.SLV_CNT_STATS_DROPPED}
 KIND_COUNTER = {spec.SLV_LOG_LATE_INPUT: "LATE_INPUT", spec.SLV_LOG_LATE_OUTPUT: "LATE_OUTPUT"}
 KIND_IRQ = {spec.SLV_LOG_LATE_INPUT: spec.SLV_IRQ_LATE_INPUT, spec.SLV_LOG_LATE_OUTPUT: spec.SLV_IRQ_LATE_OUTPUT,
             spec.SLV_LOG_SLOT_SKIPPED: spec.SLV_IRQ_SLOT_SKIPPED, spec.SLV_LOG_LATE_CHAN: spec.SLV_IRQ_LATE_CHAN,
             spec.SLV_LOG_TLAST_MISSING: spec.SLV_IRQ_FRAMING, spec.SLV_LOG_EARLY_END: spec.SLV_IRQ_FRAMING,
             spec.SLV_LOG_SYM_SEQ: spec.SLV_IRQ_FRAMING}
-MODELLED_IRQ = sorted(set(KIND_IRQ.values()) | {spec.SLV_IRQ_EVLOG_LOST})
+MODELLED_IRQ = sorted(set(KIND_IRQ.values()) | {spec.SLV_IRQ_EVLOG_LOST, spec.SLV_IRQ_STATS_DROPPED})
 EVLOG_DATA = [spec.SLV_REG_EVLOG_DATA0, spec.SLV_REG_EVLOG_DATA1, spec.SLV_REG_EVLOG_DATA2, spec.SLV_REG_EVLOG_DATA3]
 
 # a counter or interrupt bit may follow its condition by a few cycles, so reads
@@ -825,9 +825,15 @@ class _Settling:
         self.value = 0
         self.until = None
 
-    def bump(self, cycle, amount=1, settle=EVENT_SETTLE, width=32):
+    def bump(self, cycle, amount=1, settle=EVENT_SETTLE, width=32, saturate=False):
         if self.value is not None:
-            self.value = (self.value + amount) & ((1 << width) - 1) if amount else 1
+            total = self.value + amount
+            if not amount:
+                self.value = 1
+            elif saturate:
+                self.value = min(total, (1 << width) - 1)
+            else:
+                self.value = total & ((1 << width) - 1)
         self.until = cycle + settle if self.until is None else max(self.until, cycle + settle)
 
     def clear(self, cycle):
@@ -840,7 +846,7 @@ class _Settling:
 
 
 class EventLogModel:
-    """Event records, log contents, counters 8 to 10 and interrupt bits as the documents define them.
+    """Event records, log contents, counters 8 to 10 and 12 and interrupt bits as the documents define them.
 
     build() takes the conditions TopModel collected, adds the late outputs from
     the observed LLR handshakes and the late inputs of cause 1 from the strobes
@@ -858,6 +864,7 @@ class EventLogModel:
         self.latency = evlog_latency() if latency is None else latency
         self.settle = settle
         self.records = []
+        self.drops = []
         self.undecided = []
         self.erased_issue = {}
         self.reads = []
@@ -883,6 +890,21 @@ class EventLogModel:
         records.sort(key=lambda record: (record.cycle, record.kind))
         self.records = records
         return records
+
+    def add_drops(self, dropped, reports, resets=()):
+        """Quality records dropped by the statistics unit, as StatsModel lists them in dropped and drop_reports.
+
+        Every dropped record counts in STATS_DROPPED and sets its interrupt bit,
+        and every report adds a STATS_DROPPED record stamped at its arrival cycle.
+        Without this call the model expects no drop at all.
+        """
+        self.drops += [(cycle, _epoch_of(cycle, resets)) for cycle, _record in dropped]
+        for cycle, alloc, slot in reports:
+            record = EventRecord(cycle, spec.SLV_LOG_STATS_DROPPED, alloc=alloc, slot=slot,
+                                 epoch=_epoch_of(cycle, resets), time=self.time_at(cycle))
+            self.records.append(record)
+        self.records.sort(key=lambda record: (record.cycle, record.kind))
+        return self.records
 
     def _issue_of(self, tile):
         if tile.issue_cycle is not None:
@@ -949,6 +971,8 @@ class EventLogModel:
         for record in self.records:
             at(record.cycle, 1, "condition", record)
             at(record.cycle + self.latency, 2, "add", record)
+        for cycle, epoch in self.drops:
+            at(cycle, 1, "drop", epoch)
         for low, _release, _ready in resets[1:]:
             at(low, 3, "reset", None)
         self._reset_registers()
@@ -962,7 +986,11 @@ class EventLogModel:
                 elif kind == "condition" and payload.epoch == epoch:
                     if payload.kind in KIND_COUNTER:
                         self.counters[KIND_COUNTER[payload.kind]].bump(cycle, settle=self.settle)
-                    self.irq[KIND_IRQ[payload.kind]].bump(cycle, amount=0, settle=self.settle)
+                    if payload.kind in KIND_IRQ:
+                        self.irq[KIND_IRQ[payload.kind]].bump(cycle, amount=0, settle=self.settle)
+                elif kind == "drop" and payload == epoch:
+                    self.counters["STATS_DROPPED"].bump(cycle, settle=self.settle, saturate=True)
+                    self.irq[spec.SLV_IRQ_STATS_DROPPED].bump(cycle, amount=0, settle=self.settle)
                 elif kind == "add" and payload.epoch == epoch:
                     arriving.append(payload)
                 elif kind == "reset":

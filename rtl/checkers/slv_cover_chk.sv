@@ -56,7 +56,9 @@ module slv_cover_chk (
     host_st_ack,
     st_waiting,
     st_ev_publish,
-    st_ev_overrun
+    st_ev_overrun,
+    st_ev_drop,
+    st_ev_drop_log
 );
 
   // the shared parameter files are larger than this checker needs
@@ -70,7 +72,7 @@ module slv_cover_chk (
   /* verilator lint_on UNUSEDPARAM */
 
   // records of one cycle, at most the seven kinds
-  localparam LOG_COUNT_W = 3;
+  localparam LOG_COUNT_W = 4;
 
   input wire clk;
   input wire rst_n;
@@ -136,12 +138,14 @@ module slv_cover_chk (
   input wire st_waiting;
   input wire st_ev_publish;
   input wire st_ev_overrun;
+  input wire [SLV_EV_DROP_W-1:0] st_ev_drop;
+  input wire st_ev_drop_log;
 
   localparam [SLV_SYM_W-1:0] LAST_SYM = SLV_NUM_SYM - 1;
   localparam [SLV_TILE_VEC-1:0] VMASK_ODD = 4'b1010;
   localparam [SLV_BEATS_W-1:0] FULL_TILE_BEATS = 8;
   localparam [SLV_ELS_LEVEL_W-1:0] LOG_FULL = SLV_LOG_DEPTH;
-  localparam [SLV_PERM_W-1:0] PERM_REVERSED = 8'b00_01_10_11;
+  localparam [SLV_PERM_W-1:0] PERM_REVERSED = {3'd1, 3'd0, 3'd3, 3'd2, 3'd5, 3'd4, 3'd7, 3'd6};
   localparam GAP_W = 4;
   localparam [GAP_W-1:0] LANE_SPACING = SLV_ISSUE_SPACING;
   localparam DRAIN_W = 9;
@@ -508,18 +512,21 @@ module slv_cover_chk (
   c_log_sym_seq :
   cover property (@(posedge clk) disable iff (!chk_on) log_valid[SLV_LOG_SYM_SEQ-1] && log_lost == '0);
 
+  c_log_stats_dropped :
+  cover property (@(posedge clk) disable iff (!chk_on) log_valid[SLV_LOG_STATS_DROPPED-1] && log_lost == '0);
+
   // several records of one cycle, the log full, a record lost
   c_log_two_records :
-  cover property (@(posedge clk) disable iff (!chk_on) log_kept == 3'd2);
+  cover property (@(posedge clk) disable iff (!chk_on) log_kept == 4'd2);
 
   c_log_three_records :
-  cover property (@(posedge clk) disable iff (!chk_on) log_kept == 3'd3);
+  cover property (@(posedge clk) disable iff (!chk_on) log_kept == 4'd3);
 
   c_log_full :
   cover property (@(posedge clk) disable iff (!chk_on) log_level == LOG_FULL);
 
   c_log_two_for_last_place :
-  cover property (@(posedge clk) disable iff (!chk_on) log_kept == 3'd1 && log_lost == 3'd1);
+  cover property (@(posedge clk) disable iff (!chk_on) log_kept == 4'd1 && log_lost == 4'd1);
 
   // accesses meeting an arrival or a loss
   c_log_pop_last_meets_arrival :
@@ -560,6 +567,16 @@ module slv_cover_chk (
 
   c_stats_overrun :
   cover property (@(posedge clk) disable iff (!chk_on) st_ev_overrun);
+
+  // dropped records
+  c_stats_record_dropped :
+  cover property (@(posedge clk) disable iff (!chk_on) st_ev_drop != '0);
+
+  c_stats_dropped_two_lanes :
+  cover property (@(posedge clk) disable iff (!chk_on) st_ev_drop > 2'd1);
+
+  c_stats_dropped_same_slot :
+  cover property (@(posedge clk) disable iff (!chk_on) st_ev_drop != '0 && !st_ev_drop_log);
 
   c_stats_release_at_place :
   cover property (@(posedge clk) disable iff (!chk_on) pg_place && host_st_ack);
@@ -643,5 +660,7 @@ bind slv_top slv_cover_chk u_cover_chk (
     .host_st_ack       (host_st_ack),
     .st_waiting        (st_waiting),
     .st_ev_publish     (st_ev_publish),
-    .st_ev_overrun     (st_ev_overrun)
+    .st_ev_overrun     (st_ev_overrun),
+    .st_ev_drop        (st_ev_drop),
+    .st_ev_drop_log    (st_ev_drop_log)
 );

@@ -30,7 +30,10 @@ module slv_host_chk (
     host_log_lost,
     host_log_popped,
     host_head_time,
-    host_evlog_lost_q
+    host_evlog_lost_q,
+    st_ev_drop,
+    host_cnt_clear,
+    host_cnt
 );
 
   `include "slv_params.vh"
@@ -39,7 +42,7 @@ module slv_host_chk (
   `include "slv_regs.vh"
 
   localparam NUM_SEL = 18;
-  localparam LOST_W = 3;
+  localparam LOST_W = 4;
 
   input wire clk;
   input wire rst_n;
@@ -71,6 +74,9 @@ module slv_host_chk (
   input wire host_log_popped;
   input wire [SLV_TIME_W-1:0] host_head_time;
   input wire host_evlog_lost_q;
+  input wire [SLV_EV_DROP_W-1:0] st_ev_drop;
+  input wire [SLV_NUM_CNT-1:0] host_cnt_clear;
+  input wire [SLV_CNT_SLOTS*SLV_CNT_W-1:0] host_cnt;
 
   // checks arm at the first reset, because the state before it is random
   wire chk_armed_q;
@@ -159,6 +165,23 @@ module slv_host_chk (
       host_head_time
   ));
 
+  // dropped statistics records
+  wire [SLV_CNT_W-1:0] drop_count = host_cnt[SLV_CNT_STATS_DROPPED*SLV_CNT_W+:SLV_CNT_W];
+
+  a_drop_irq :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+      st_ev_drop != 0 |=> host_irq_status_q[SLV_IRQ_STATS_DROPPED]);
+
+  a_drop_count_exact :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+      !host_cnt_clear[SLV_CNT_STATS_DROPPED] && 64'(drop_count) + 64'(st_ev_drop) < 64'hFFFF_FFFF |=>
+      drop_count == $past(drop_count) + $past(32'(st_ev_drop)));
+
+  a_drop_count_saturates :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+      !host_cnt_clear[SLV_CNT_STATS_DROPPED] && 64'(drop_count) + 64'(st_ev_drop) >= 64'hFFFF_FFFF |=>
+      drop_count == 32'hFFFF_FFFF);
+
   // every active entry passed validation
   genvar entry_idx;
   generate
@@ -213,5 +236,8 @@ bind slv_host slv_host_chk u_host_chk (
     .host_log_lost     (host_log_lost),
     .host_log_popped   (host_log_popped),
     .host_head_time    (host_head_time),
-    .host_evlog_lost_q (host_evlog_lost_q)
+    .host_evlog_lost_q (host_evlog_lost_q),
+    .st_ev_drop        (st_ev_drop),
+    .host_cnt_clear    (host_cnt_clear),
+    .host_cnt          (host_cnt)
 );

@@ -2,6 +2,8 @@ module slv_stats_chk (
     clk,
     rst_n,
     lane_st_valid,
+    lane_st_rec,
+    take,
     acc_push,
     hold_full,
     hold_done,
@@ -25,18 +27,26 @@ module slv_stats_chk (
     st_waiting,
     st_seq,
     st_ev_publish,
-    st_ev_overrun
+    st_ev_overrun,
+    st_ev_drop,
+    st_ev_drop_log,
+    st_ev_drop_alloc,
+    st_ev_drop_slot
 );
 
   `include "slv_params.vh"
   `include "slv_regs.vh"
+  `include "slv_events.vh"
   `include "slv_stats.vh"
 
   localparam int CntTableW = SLV_NUM_ALLOC * SLV_ST_CNT_W;
+  localparam int PosW = SLV_PERM_W / SLV_REAL_LEVELS;
 
   input wire clk;
   input wire rst_n;
   input wire [SLV_NUM_LANE-1:0] lane_st_valid;
+  input wire [SLV_NUM_LANE*SLV_ST_REC_W-1:0] lane_st_rec;
+  input wire [SLV_NUM_LANE-1:0] take;
   input wire [SLV_NUM_LANE-1:0] acc_push;
   input wire [SLV_NUM_LANE-1:0] hold_full;
   input wire [SLV_NUM_LANE-1:0] hold_done;
@@ -61,6 +71,10 @@ module slv_stats_chk (
   input wire [SLV_ST_SEQ_W-1:0] st_seq;
   input wire st_ev_publish;
   input wire st_ev_overrun;
+  input wire [SLV_EV_DROP_W-1:0] st_ev_drop;
+  input wire st_ev_drop_log;
+  input wire [SLV_ALLOC_W-1:0] st_ev_drop_alloc;
+  input wire [SLV_SLOT_W-1:0] st_ev_drop_slot;
 
   // checks start at the first reset
   wire chk_armed;
@@ -88,6 +102,85 @@ module slv_stats_chk (
         chk_cnt_wrap = 1'b1;
     end
   end
+
+  // records of a cycle, taken or dropped, and the lowest lane's dropped record
+  logic [SLV_NUM_LANE-1:0] chk_perm_ok;
+  logic [SLV_NUM_LANE-1:0] chk_closed;
+  int chk_counted;
+  logic chk_dropped;
+  logic [SLV_ALLOC_W-1:0] chk_first_alloc;
+  logic [SLV_SLOT_W-1:0] chk_first_slot;
+
+  always_comb begin
+    chk_counted = 0;
+    for (int k = 0; k < SLV_ST_SETS * CntTableW / SLV_ST_CNT_W; k++) begin
+      chk_counted += int'(tile_inc[k*SLV_ST_CNT_W+:SLV_ST_CNT_W]) + int'(erase_inc[k*SLV_ST_CNT_W+:SLV_ST_CNT_W]);
+    end
+    chk_dropped = 1'b0;
+    chk_first_alloc = '0;
+    chk_first_slot = '0;
+    for (int lane = 0; lane < SLV_NUM_LANE; lane++) begin
+      logic [SLV_ST_REC_W-1:0] rec;
+      logic [SLV_REAL_LEVELS-1:0] seen;
+      logic set;
+      rec = lane_st_rec[lane*SLV_ST_REC_W+:SLV_ST_REC_W];
+      seen = '0;
+      for (int j = 0; j < SLV_REAL_LEVELS; j++) seen[rec[SLV_ST_PERM_LSB+j*PosW+:PosW]] = 1'b1;
+      chk_perm_ok[lane] = &seen;
+      set = rec[SLV_ST_SLOT_LSB];
+      chk_closed[lane] = set_busy[set] && timer_of(set) > SLV_ST_DRAIN;
+      if (lane_st_valid[lane] && !take[lane] && !chk_dropped) begin
+        chk_dropped = 1'b1;
+        chk_first_alloc = rec[SLV_ST_ALLOC_LSB+:SLV_ALLOC_W];
+        chk_first_slot = rec[SLV_ST_SLOT_LSB+:SLV_SLOT_W];
+      end
+    end
+  end
+
+  int chk_arrived_q;
+  logic chk_dropped_q;
+  logic [SLV_ALLOC_W-1:0] chk_first_alloc_q;
+  logic [SLV_SLOT_W-1:0] chk_first_slot_q;
+  logic chk_sent_q;
+  logic [SLV_SLOT_W-1:0] chk_sent_slot_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_arrived_q <= 0;
+      chk_dropped_q <= 1'b0;
+      chk_sent_q <= 1'b0;
+    end else begin
+      chk_arrived_q <= $countones(lane_st_valid);
+      chk_dropped_q <= chk_dropped;
+      if (st_ev_drop_log) chk_sent_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    chk_first_alloc_q <= chk_first_alloc;
+    chk_first_slot_q <= chk_first_slot;
+    if (st_ev_drop_log) chk_sent_slot_q <= st_ev_drop_slot;
+  end
+
+  a_perm_valid :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) (lane_st_valid & ~chk_perm_ok) == '0);
+
+  a_drop_closed :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed) (take & chk_closed) == '0);
+
+  // every record is counted once, in a tiles or erased count or as a drop
+  a_every_record :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed)
+      chk_arrived_q == chk_counted + int'(st_ev_drop));
+
+  a_drop_log_new_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed)
+      st_ev_drop_log |-> chk_dropped_q && st_ev_drop_slot == chk_first_slot_q &&
+      st_ev_drop_alloc == chk_first_alloc_q && !(chk_sent_q && st_ev_drop_slot == chk_sent_slot_q));
+
+  a_drop_log_repeat :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed)
+      chk_dropped_q && !st_ev_drop_log |-> chk_sent_q && chk_first_slot_q == chk_sent_slot_q);
 
   // records are taken in any cycle: a lane's hold register is free or being emptied
   a_hold_free :
@@ -192,7 +285,7 @@ module slv_stats_acc_chk (
       .released()
   );
 
-  // shadow of every entry, written as the macros are, to check the forwarding end to end
+  // shadow of every entry, written as the macros are, to check every update end to end
   logic [SLV_ST_ACC_W-1:0] chk_shadow[SLV_ST_ENTRIES];
   logic [SLV_ST_ENTRIES-1:0] chk_shadow_valid;
   logic [SLV_ST_R2_W-1:0] chk_upd_r2;
@@ -249,6 +342,8 @@ bind slv_stats slv_stats_chk u_stats_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .lane_st_valid  (lane_st_valid),
+    .lane_st_rec    (lane_st_rec),
+    .take           (st_take),
     .acc_push       (st_take & ~st_rec_erase),
     .hold_full      (u_acc.ac_full_q),
     .hold_done      (u_acc.ac_done_mask),
@@ -272,7 +367,11 @@ bind slv_stats slv_stats_chk u_stats_chk (
     .st_waiting     (st_waiting),
     .st_seq         (st_seq),
     .st_ev_publish  (st_ev_publish),
-    .st_ev_overrun  (st_ev_overrun)
+    .st_ev_overrun  (st_ev_overrun),
+    .st_ev_drop     (st_ev_drop),
+    .st_ev_drop_log (st_ev_drop_log),
+    .st_ev_drop_alloc(st_ev_drop_alloc),
+    .st_ev_drop_slot(st_ev_drop_slot)
 );
 
 bind slv_stats_acc slv_stats_acc_chk u_stats_acc_chk (.*);

@@ -47,6 +47,10 @@ module slv_host (
     st_seq,
     st_ev_publish,
     st_ev_overrun,
+    st_ev_drop,
+    st_ev_drop_log,
+    st_ev_drop_alloc,
+    st_ev_drop_slot,
     irq
 );
 
@@ -106,6 +110,10 @@ module slv_host (
   input wire [SLV_ST_SEQ_W-1:0] st_seq;
   input wire st_ev_publish;
   input wire st_ev_overrun;
+  input wire [SLV_EV_DROP_W-1:0] st_ev_drop;
+  input wire st_ev_drop_log;
+  input wire [SLV_ALLOC_W-1:0] st_ev_drop_alloc;
+  input wire [SLV_SLOT_W-1:0] st_ev_drop_slot;
   output wire irq;
 
 
@@ -120,7 +128,7 @@ module slv_host (
   localparam HOST_WORD_LSB = 2;
   localparam HOST_TAB_ENTRY_LSB = 2;
   localparam [1:0] HOST_EVLOG_LAST_WORD = 2'd3;
-  localparam HOST_LOST_W = 3;
+  localparam HOST_LOST_W = 4;
   localparam HOST_ALIGN = SLV_EVLOG_LAT - SLV_EV_LAT;
 
   // register selects
@@ -309,6 +317,7 @@ module slv_host (
   assign host_irq_set[SLV_IRQ_LATE_OUTPUT] = ev_pulse[SLV_EV_LATE_OUTPUT];
   assign host_irq_set[SLV_IRQ_EVLOG_LOST] = host_log_lost != {HOST_LOST_W{1'b0}};
   assign host_irq_set[SLV_IRQ_STATS_READY] = st_ev_publish;
+  assign host_irq_set[SLV_IRQ_STATS_DROPPED] = st_ev_drop != {SLV_EV_DROP_W{1'b0}};
 
   assign host_irq_clear = host_wr_sel[HOST_SEL_IRQ_STATUS] ?
       host_wdata_bits[SLV_NUM_IRQ-1:0] : {SLV_NUM_IRQ{1'b0}};
@@ -371,21 +380,35 @@ module slv_host (
   assign host_cnt_inc[SLV_CNT_STATS_OVERRUN*HOST_CNT_INC_W+:HOST_CNT_INC_W] = {
     {(HOST_CNT_INC_W - 1) {1'b0}}, st_ev_overrun
   };
+  assign host_cnt_inc[SLV_CNT_STATS_DROPPED*HOST_CNT_INC_W+:HOST_CNT_INC_W] = {
+    {(HOST_CNT_INC_W - SLV_EV_DROP_W) {1'b0}}, st_ev_drop
+  };
 
   genvar cnt_idx;
   generate
     for (cnt_idx = 0; cnt_idx < SLV_NUM_CNT; cnt_idx = cnt_idx + 1) begin : g_cnt
       reg  [SLV_CNT_W-1:0] count_q;
       wire [SLV_CNT_W-1:0] count_base;
+      wire [SLV_CNT_W-1:0] count_next;
 
       assign count_base = host_cnt_clear[cnt_idx] ? {SLV_CNT_W{1'b0}} : count_q;
+
+      if (cnt_idx == SLV_CNT_STATS_DROPPED) begin : g_saturate
+        wire [SLV_CNT_W:0] count_sum;
+
+        assign count_sum = {1'b0, count_base} + {{(SLV_CNT_W + 1 - HOST_CNT_INC_W) {1'b0}},
+            host_cnt_inc[cnt_idx*HOST_CNT_INC_W+:HOST_CNT_INC_W]};
+        assign count_next = count_sum[SLV_CNT_W] ? {SLV_CNT_W{1'b1}} : count_sum[SLV_CNT_W-1:0];
+      end else begin : g_wrap
+        assign count_next = count_base + {{(SLV_CNT_W - HOST_CNT_INC_W) {1'b0}},
+            host_cnt_inc[cnt_idx*HOST_CNT_INC_W+:HOST_CNT_INC_W]};
+      end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           count_q <= {SLV_CNT_W{1'b0}};
         end else begin
-          count_q <= count_base + {{(SLV_CNT_W - HOST_CNT_INC_W) {1'b0}},
-              host_cnt_inc[cnt_idx*HOST_CNT_INC_W+:HOST_CNT_INC_W]};
+          count_q <= count_next;
         end
       end
 
@@ -420,8 +443,8 @@ module slv_host (
   // every kind but late input reaches the host one cycle after its condition, and waits here
   // until late input catches up, so that records of one cycle enter the log together
   localparam HOST_LATE_N = SLV_LOG_NUM_KIND - 1;
-  localparam HOST_FIELDS_W = SLV_ALLOC_W + SLV_RNTI_W + SLV_SLOT_W + SLV_SYM_W + SLV_SLOT_W +
-      SLV_ALLOC_W + SLV_SLOT_W + SLV_SYM_W + SLV_SLOT_W;
+  localparam HOST_FIELDS_W = SLV_ALLOC_W + SLV_SLOT_W + SLV_ALLOC_W + SLV_RNTI_W + SLV_SLOT_W +
+      SLV_SYM_W + SLV_SLOT_W + SLV_ALLOC_W + SLV_SLOT_W + SLV_SYM_W + SLV_SLOT_W;
 
   reg  [  HOST_LATE_N-1:0] host_align_valid_q [   0:HOST_ALIGN-1];
   reg  [HOST_FIELDS_W-1:0] host_align_fields_q[   0:HOST_ALIGN-1];
@@ -430,6 +453,7 @@ module slv_host (
   wire [HOST_FIELDS_W-1:0] host_align_fields;
 
   assign host_align_valid = {
+    st_ev_drop_log,
     ev_pulse[SLV_EV_SYM_SEQ],
     ev_pulse[SLV_EV_EARLY_END],
     ev_pulse[SLV_EV_TLAST_MISSING],
@@ -438,6 +462,8 @@ module slv_host (
     ev_pulse[SLV_EV_LATE_OUTPUT]
   };
   assign host_align_fields = {
+    st_ev_drop_alloc,
+    st_ev_drop_slot,
     out_ev_alloc,
     out_ev_rnti,
     out_ev_slot,
@@ -491,6 +517,8 @@ module slv_host (
     end
   endgenerate
 
+  wire [ SLV_ALLOC_W-1:0] host_sd_alloc;
+  wire [  SLV_SLOT_W-1:0] host_sd_slot;
   wire [ SLV_ALLOC_W-1:0] host_lo_alloc;
   wire [  SLV_RNTI_W-1:0] host_lo_rnti;
   wire [  SLV_SLOT_W-1:0] host_lo_slot;
@@ -505,11 +533,19 @@ module slv_host (
   wire [SLV_LOG_NUM_KIND*SLV_LR_W-1:0] host_log_rec;
 
   assign host_late_valid = host_align_valid_q[HOST_ALIGN-1];
-  assign {host_lo_alloc, host_lo_rnti, host_lo_slot, host_lo_sym, host_ss_slot, host_lc_alloc,
+  assign {host_sd_alloc, host_sd_slot, host_lo_alloc, host_lo_rnti, host_lo_slot, host_lo_sym, host_ss_slot, host_lc_alloc,
           host_lc_slot, host_fr_sym, host_fr_slot} = host_align_fields_q[HOST_ALIGN-1];
 
   assign host_log_valid = {host_late_valid, ev_pulse[SLV_EV_LATE_INPUT]};
   assign host_log_rec = {
+    host_record(
+        SLV_LOG_STATS_DROPPED,
+        1'b0,
+        host_sd_alloc,
+        {SLV_SYM_W{1'b0}},
+        host_sd_slot,
+        {SLV_RNTI_W{1'b0}}
+    ),
     host_record(
         SLV_LOG_SYM_SEQ, 1'b0, {SLV_ALLOC_W{1'b0}}, host_fr_sym, host_fr_slot, {SLV_RNTI_W{1'b0}}
     ),

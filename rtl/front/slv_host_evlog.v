@@ -18,6 +18,7 @@ module slv_host_evlog (
 
   localparam NUM_IN = SLV_LOG_NUM_KIND;
   localparam RANK_W = 3;
+  localparam COUNT_W = RANK_W + 1;
   localparam PACK_SLOTS = 1 << RANK_W;
   localparam PTR_W = 4;
   localparam LEVEL_W = PTR_W + 1;
@@ -30,8 +31,8 @@ module slv_host_evlog (
   input wire [SLV_TIME_W-1:0] log_time;
   input wire log_pop;
   output wire [LEVEL_W-1:0] log_level;
-  output wire [RANK_W-1:0] log_kept;
-  output wire [RANK_W-1:0] log_lost;
+  output wire [COUNT_W-1:0] log_kept;
+  output wire [COUNT_W-1:0] log_lost;
   output wire log_popped;
   output wire [SLV_LR_W-1:0] log_head_rec;
   output wire [SLV_TIME_W-1:0] log_head_time;
@@ -45,8 +46,8 @@ module slv_host_evlog (
   wire [      LEVEL_W-1:0] log_room;
   wire [NUM_IN*RANK_W-1:0] log_rank;
   wire [       NUM_IN-1:0] log_keep;
-  reg  [       RANK_W-1:0] log_valid_count;
-  reg  [       RANK_W-1:0] log_keep_count;
+  reg  [      COUNT_W-1:0] log_valid_count;
+  reg  [      COUNT_W-1:0] log_keep_count;
 
   assign log_level  = log_wr_ptr_q - log_rd_ptr_q;
   assign log_empty  = log_level == {LEVEL_W{1'b0}};
@@ -74,11 +75,11 @@ module slv_host_evlog (
   integer count_idx;
 
   always @(*) begin
-    log_valid_count = {RANK_W{1'b0}};
-    log_keep_count  = {RANK_W{1'b0}};
+    log_valid_count = {COUNT_W{1'b0}};
+    log_keep_count  = {COUNT_W{1'b0}};
     for (count_idx = 0; count_idx < NUM_IN; count_idx = count_idx + 1) begin
-      log_valid_count = log_valid_count + {{(RANK_W - 1) {1'b0}}, log_valid[count_idx]};
-      log_keep_count  = log_keep_count + {{(RANK_W - 1) {1'b0}}, log_keep[count_idx]};
+      log_valid_count = log_valid_count + {{(COUNT_W - 1) {1'b0}}, log_valid[count_idx]};
+      log_keep_count  = log_keep_count + {{(COUNT_W - 1) {1'b0}}, log_keep[count_idx]};
     end
   end
 
@@ -102,7 +103,7 @@ module slv_host_evlog (
     for (entry_idx = 0; entry_idx < SLV_LOG_DEPTH; entry_idx = entry_idx + 1) begin : g_entry
       localparam [PTR_W-1:0] ENTRY = entry_idx;
       wire [PTR_W-1:0] offset = ENTRY - log_wr_ptr_q[PTR_W-1:0];
-      wire write = {1'b0, offset} < {{(LEVEL_W - RANK_W) {1'b0}}, log_keep_count};
+      wire write = {1'b0, offset} < {{(LEVEL_W - COUNT_W) {1'b0}}, log_keep_count};
 
       always @(posedge clk) begin
         if (write) begin
@@ -119,7 +120,7 @@ module slv_host_evlog (
       log_wr_ptr_q <= {LEVEL_W{1'b0}};
     end else begin
       log_rd_ptr_q <= log_rd_ptr_q + {{(LEVEL_W - 1) {1'b0}}, log_popped};
-      log_wr_ptr_q <= log_wr_ptr_q + {{(LEVEL_W - RANK_W) {1'b0}}, log_keep_count};
+      log_wr_ptr_q <= log_wr_ptr_q + {{(LEVEL_W - COUNT_W) {1'b0}}, log_keep_count};
     end
   end
 

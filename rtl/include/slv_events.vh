@@ -12,6 +12,9 @@ localparam SLV_EV_LATE_INPUT = 7;
 localparam SLV_EV_LATE_OUTPUT = 8;
 localparam SLV_EV_NUM = 9;
 
+// quality records dropped in one cycle, one per lane at most
+localparam SLV_EV_DROP_W = 2;
+
 // event log record kinds, 0 is never logged
 localparam SLV_LOG_KIND_W = 4;
 localparam [SLV_LOG_KIND_W-1:0] SLV_LOG_LATE_INPUT = 4'd1;
@@ -21,8 +24,9 @@ localparam [SLV_LOG_KIND_W-1:0] SLV_LOG_LATE_CHAN = 4'd4;
 localparam [SLV_LOG_KIND_W-1:0] SLV_LOG_TLAST_MISSING = 4'd5;
 localparam [SLV_LOG_KIND_W-1:0] SLV_LOG_EARLY_END = 4'd6;
 localparam [SLV_LOG_KIND_W-1:0] SLV_LOG_SYM_SEQ = 4'd7;
+localparam [SLV_LOG_KIND_W-1:0] SLV_LOG_STATS_DROPPED = 4'd8;
 localparam SLV_LOG_DEPTH = 16;
-localparam SLV_LOG_NUM_KIND = 7;
+localparam SLV_LOG_NUM_KIND = 8;
 
 // stored record: word 0 bits 23:0, then the rnti
 localparam SLV_LR_WORD0_W = 24;

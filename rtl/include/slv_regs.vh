@@ -39,7 +39,8 @@ localparam SLV_CNT_LATE_INPUT = 8;
 localparam SLV_CNT_LATE_OUTPUT = 9;
 localparam SLV_CNT_EVLOG_LOST = 10;
 localparam SLV_CNT_STATS_OVERRUN = 11;
-localparam SLV_NUM_CNT = 12;
+localparam SLV_CNT_STATS_DROPPED = 12;
+localparam SLV_NUM_CNT = 13;
 localparam SLV_CNT_SLOTS = 16;
 localparam SLV_CNT_W = 32;
 
@@ -54,7 +55,8 @@ localparam SLV_IRQ_LATE_INPUT = 6;
 localparam SLV_IRQ_LATE_OUTPUT = 7;
 localparam SLV_IRQ_EVLOG_LOST = 8;
 localparam SLV_IRQ_STATS_READY = 9;
-localparam SLV_NUM_IRQ = 10;
+localparam SLV_IRQ_STATS_DROPPED = 10;
+localparam SLV_NUM_IRQ = 11;
 
 // status fields
 localparam SLV_ST_ARMED = 0;

@@ -14,12 +14,17 @@ module slv_stats (
     st_front_slot,
     st_seq,
     st_ev_publish,
-    st_ev_overrun
+    st_ev_overrun,
+    st_ev_drop,
+    st_ev_drop_log,
+    st_ev_drop_alloc,
+    st_ev_drop_slot
 );
 
   `include "slv_params.vh"
   `include "slv_alloc.vh"
   `include "slv_regs.vh"
+  `include "slv_events.vh"
   `include "slv_stats.vh"
 
   input wire clk;
@@ -41,6 +46,10 @@ module slv_stats (
   output wire [SLV_ST_SEQ_W-1:0] st_seq;
   output wire st_ev_publish;
   output wire st_ev_overrun;
+  output wire [SLV_EV_DROP_W-1:0] st_ev_drop;
+  output wire st_ev_drop_log;
+  output wire [SLV_ALLOC_W-1:0] st_ev_drop_alloc;
+  output wire [SLV_SLOT_W-1:0] st_ev_drop_slot;
 
   localparam INFO_RNTI_LSB = 0;
   localparam INFO_LAYERS_LSB = INFO_RNTI_LSB + SLV_RNTI_W;
@@ -58,11 +67,11 @@ module slv_stats (
   integer alloc;
 
   // record fields
-  wire [ SLV_NUM_LANE-1:0] st_rec_set;
-  wire [ SLV_NUM_LANE-1:0] st_rec_erase;
+  wire [SLV_NUM_LANE-1:0] st_rec_set;
+  wire [SLV_NUM_LANE-1:0] st_rec_erase;
   wire [SLV_NUM_LANE*SLV_ALLOC_W-1:0] st_rec_alloc;
-  wire [ SLV_NUM_LANE*SLV_SLOT_W-1:0] st_rec_slot;
-  wire [ SLV_NUM_LANE*SLV_NREC_W-1:0] st_rec_nrec;
+  wire [SLV_NUM_LANE*SLV_SLOT_W-1:0] st_rec_slot;
+  wire [SLV_NUM_LANE*SLV_NREC_W-1:0] st_rec_nrec;
 
   genvar lane_g;
   generate
@@ -85,10 +94,11 @@ module slv_stats (
   reg                      st_older_q;
 
   // acceptance on arrival
-  reg  [SLV_NUM_LANE-1:0] st_take;
-  reg                     st_open;
-  reg                     st_drain;
-  reg  [  SLV_SLOT_W-1:0] st_slot;
+  reg [  SLV_NUM_LANE-1:0] st_take;
+  reg [  SLV_NUM_LANE-1:0] st_drop;
+  reg                      st_open;
+  reg                      st_drain;
+  reg [    SLV_SLOT_W-1:0] st_slot;
 
   always @(*) begin
     for (lane = 0; lane < SLV_NUM_LANE; lane = lane + 1) begin
@@ -98,8 +108,58 @@ module slv_stats (
       st_drain = st_busy_q[st_rec_set[lane]] & (st_timer_q[st_rec_set[lane]] <= TIMER_DRAIN)
           & (st_slot == st_end_slot_q[st_rec_set[lane]]);
       st_take[lane] = lane_st_valid[lane] & (st_open | st_drain);
+      st_drop[lane] = lane_st_valid[lane] & ~(st_open | st_drain);
     end
   end
+
+  // dropped records: all counted, the lowest lane's reported to the log once per slot
+  reg  [SLV_EV_DROP_W-1:0] st_drop_count;
+  reg  [  SLV_ALLOC_W-1:0] st_drop_alloc;
+  reg  [   SLV_SLOT_W-1:0] st_drop_slot;
+  wire                     st_drop_new;
+  reg  [SLV_EV_DROP_W-1:0] st_drop_count_q;
+  reg                      st_drop_log_q;
+  reg                      st_drop_sent_q;
+  reg  [  SLV_ALLOC_W-1:0] st_drop_alloc_q;
+  reg  [   SLV_SLOT_W-1:0] st_drop_slot_q;
+
+  always @(*) begin
+    st_drop_count = {SLV_EV_DROP_W{1'b0}};
+    st_drop_alloc = {SLV_ALLOC_W{1'b0}};
+    st_drop_slot  = {SLV_SLOT_W{1'b0}};
+    for (lane = SLV_NUM_LANE - 1; lane >= 0; lane = lane - 1) begin
+      st_drop_count = st_drop_count + {{(SLV_EV_DROP_W - 1) {1'b0}}, st_drop[lane]};
+      if (st_drop[lane]) begin
+        st_drop_alloc = st_rec_alloc[lane*SLV_ALLOC_W+:SLV_ALLOC_W];
+        st_drop_slot  = st_rec_slot[lane*SLV_SLOT_W+:SLV_SLOT_W];
+      end
+    end
+  end
+
+  assign st_drop_new = (|st_drop) & (~st_drop_sent_q | (st_drop_slot != st_drop_slot_q));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_drop_count_q <= {SLV_EV_DROP_W{1'b0}};
+      st_drop_log_q   <= 1'b0;
+      st_drop_sent_q  <= 1'b0;
+      st_drop_alloc_q <= {SLV_ALLOC_W{1'b0}};
+      st_drop_slot_q  <= {SLV_SLOT_W{1'b0}};
+    end else begin
+      st_drop_count_q <= st_drop_count;
+      st_drop_log_q   <= st_drop_new;
+      if (st_drop_new) begin
+        st_drop_sent_q  <= 1'b1;
+        st_drop_alloc_q <= st_drop_alloc;
+        st_drop_slot_q  <= st_drop_slot;
+      end
+    end
+  end
+
+  assign st_ev_drop = st_drop_count_q;
+  assign st_ev_drop_log = st_drop_log_q;
+  assign st_ev_drop_alloc = st_drop_alloc_q;
+  assign st_ev_drop_slot = st_drop_slot_q;
 
   // commit of the ending slot
   reg  [INFO_TABLE_W-1:0] st_table_info;
@@ -118,8 +178,8 @@ module slv_stats (
     end
   end
 
-  assign st_cm_set = tm_act_slot[0];
-  assign st_cm_any = |(st_table_info & {SLV_NUM_ALLOC{{1'b1}, {(INFO_W - 1) {1'b0}}}});
+  assign st_cm_set  = tm_act_slot[0];
+  assign st_cm_any  = |(st_table_info &{SLV_NUM_ALLOC{{1'b1}, {(INFO_W - 1) {1'b0}}}});
   assign st_cm_form = tm_commit & st_cm_any & ~st_busy_q[st_cm_set];
   assign st_cm_skip = tm_commit & st_cm_any & st_busy_q[st_cm_set];
 
@@ -127,7 +187,7 @@ module slv_stats (
   wire form_busy;
   wire form_set;
   wire form_done;
-  reg  st_ready_set [0:SLV_ST_SETS-1];
+  reg  st_ready_set[0:SLV_ST_SETS-1];
   wire form_go;
   wire form_go_set;
 
@@ -180,28 +240,28 @@ module slv_stats (
   end
 
   // tile and erased counts, noise reciprocal, per set and allocation, one cycle after arrival
-  reg  [SLV_NUM_LANE-1:0]             st_cnt_take_q;
-  reg  [SLV_NUM_LANE-1:0]             st_cnt_set_q;
-  reg  [SLV_NUM_LANE-1:0]             st_cnt_erase_q;
-  reg  [SLV_NUM_LANE*SLV_ALLOC_W-1:0] st_cnt_alloc_q;
-  reg  [ SLV_NUM_LANE*SLV_NREC_W-1:0] st_cnt_nrec_q;
+  reg [            SLV_NUM_LANE-1:0] st_cnt_take_q;
+  reg [            SLV_NUM_LANE-1:0] st_cnt_set_q;
+  reg [            SLV_NUM_LANE-1:0] st_cnt_erase_q;
+  reg [SLV_NUM_LANE*SLV_ALLOC_W-1:0] st_cnt_alloc_q;
+  reg [ SLV_NUM_LANE*SLV_NREC_W-1:0] st_cnt_nrec_q;
 
   // entry decoded on arrival, one bit per set and allocation
   localparam CNT_ENTRIES = SLV_ST_SETS * SLV_NUM_ALLOC;
 
-  reg                                st_match;
-  reg [SLV_NUM_LANE*CNT_ENTRIES-1:0] st_hit_tile;
-  reg [SLV_NUM_LANE*CNT_ENTRIES-1:0] st_hit_erase;
-  reg [SLV_NUM_LANE*CNT_ENTRIES-1:0] st_hit_tile_q;
-  reg [SLV_NUM_LANE*CNT_ENTRIES-1:0] st_hit_erase_q;
-  integer entry;
+  reg                                    st_match;
+  reg     [SLV_NUM_LANE*CNT_ENTRIES-1:0] st_hit_tile;
+  reg     [SLV_NUM_LANE*CNT_ENTRIES-1:0] st_hit_erase;
+  reg     [SLV_NUM_LANE*CNT_ENTRIES-1:0] st_hit_tile_q;
+  reg     [SLV_NUM_LANE*CNT_ENTRIES-1:0] st_hit_erase_q;
+  integer                                entry;
 
   always @(*) begin
     for (lane = 0; lane < SLV_NUM_LANE; lane = lane + 1) begin
       for (entry = 0; entry < CNT_ENTRIES; entry = entry + 1) begin
         st_match = st_take[lane]
             & ({st_rec_set[lane], st_rec_alloc[lane*SLV_ALLOC_W+:SLV_ALLOC_W]} == entry[SLV_ALLOC_W:0]);
-        st_hit_tile[lane*CNT_ENTRIES+entry]  = st_match & ~st_rec_erase[lane];
+        st_hit_tile[lane*CNT_ENTRIES+entry] = st_match & ~st_rec_erase[lane];
         st_hit_erase[lane*CNT_ENTRIES+entry] = st_match & st_rec_erase[lane];
       end
     end
@@ -226,11 +286,11 @@ module slv_stats (
     st_cnt_nrec_q  <= st_rec_nrec;
   end
 
-  reg [SLV_ST_SETS*CNT_TABLE_W-1:0]  st_tiles_q;
-  reg [SLV_ST_SETS*CNT_TABLE_W-1:0]  st_erased_q;
+  reg [SLV_ST_SETS*CNT_TABLE_W-1:0] st_tiles_q;
+  reg [SLV_ST_SETS*CNT_TABLE_W-1:0] st_erased_q;
   reg [SLV_ST_SETS*NREC_TABLE_W-1:0] st_nrec_q;
-  reg [CNT_TABLE_W-1:0]  st_tile_inc [0:SLV_ST_SETS-1];
-  reg [CNT_TABLE_W-1:0]  st_erase_inc[0:SLV_ST_SETS-1];
+  reg [CNT_TABLE_W-1:0] st_tile_inc[0:SLV_ST_SETS-1];
+  reg [CNT_TABLE_W-1:0] st_erase_inc[0:SLV_ST_SETS-1];
 
   always @(*) begin
     for (set = 0; set < SLV_ST_SETS; set = set + 1) begin
@@ -302,7 +362,7 @@ module slv_stats (
   // formation
   wire                   pg_we;
   wire [SLV_ALLOC_W-1:0] pg_alloc;
-  wire [   PG_WORD_W-1:0] pg_word;
+  wire [  PG_WORD_W-1:0] pg_word;
   wire [ SLV_APB_DW-1:0] pg_data;
 
   slv_stats_form u_form (

@@ -26,34 +26,45 @@ module slv_stats_acc (
   input wire acc_clear;
   input wire acc_clear_set;
 
-  localparam POS_W = 2;
   localparam LAYER_W = 2;
+  localparam POS_W = SLV_PERM_W / SLV_REAL_LEVELS;
   localparam SQ_W = 2 * (SLV_R_W - 1);
-  localparam [POS_W-1:0] POS_LAST = {POS_W{1'b1}};
+  localparam [LAYER_W-1:0] LAYER_LAST = {LAYER_W{1'b1}};
 
-  // record held per lane until its four updates are issued
+  // record held per lane until its four updates are issued, with the sorted position of each column
   localparam HOLD_SET_LSB = 0;
   localparam HOLD_ALLOC_LSB = HOLD_SET_LSB + 1;
-  localparam HOLD_PERM_LSB = HOLD_ALLOC_LSB + SLV_ALLOC_W;
-  localparam HOLD_RDIAG_LSB = HOLD_PERM_LSB + SLV_PERM_W;
+  localparam HOLD_POS_LSB = HOLD_ALLOC_LSB + SLV_ALLOC_W;
+  localparam HOLD_RDIAG_LSB = HOLD_POS_LSB + SLV_REAL_LEVELS * POS_W;
   localparam HOLD_RES_LSB = HOLD_RDIAG_LSB + SLV_REAL_LEVELS * SLV_R_W;
   localparam HOLD_SIG_LSB = HOLD_RES_LSB + SLV_REAL_LEVELS * SLV_ST_RES_W;
   localparam HOLD_W = HOLD_SIG_LSB + SLV_REAL_LEVELS * SLV_ST_SIG_W;
 
   integer lane;
+  integer position;
+  integer column;
 
-  // capture straight from the lanes
+  // capture straight from the lanes, inverting the permutation on the way
   reg [SLV_NUM_LANE*HOLD_W-1:0] ac_hold_d;
   reg [SLV_NUM_LANE*HOLD_W-1:0] ac_hold_q;
   reg [SLV_ST_REC_W-1:0] ac_rec;
   reg [HOLD_W-1:0] ac_entry;
+  reg [SLV_REAL_LEVELS*POS_W-1:0] ac_col_pos;
 
   always @(*) begin
     for (lane = 0; lane < SLV_NUM_LANE; lane = lane + 1) begin
       ac_rec = lane_st_rec[lane*SLV_ST_REC_W+:SLV_ST_REC_W];
+      ac_col_pos = {(SLV_REAL_LEVELS * POS_W) {1'b0}};
+      for (column = 0; column < SLV_REAL_LEVELS; column = column + 1) begin
+        for (position = 0; position < SLV_REAL_LEVELS; position = position + 1) begin
+          if (ac_rec[SLV_ST_PERM_LSB+position*POS_W+:POS_W] == column[POS_W-1:0]) begin
+            ac_col_pos[column*POS_W+:POS_W] = ac_col_pos[column*POS_W+:POS_W] | position[POS_W-1:0];
+          end
+        end
+      end
       ac_entry[HOLD_SET_LSB] = ac_rec[SLV_ST_SLOT_LSB];
       ac_entry[HOLD_ALLOC_LSB+:SLV_ALLOC_W] = ac_rec[SLV_ST_ALLOC_LSB+:SLV_ALLOC_W];
-      ac_entry[HOLD_PERM_LSB+:SLV_PERM_W] = ac_rec[SLV_ST_PERM_LSB+:SLV_PERM_W];
+      ac_entry[HOLD_POS_LSB+:SLV_REAL_LEVELS*POS_W] = ac_col_pos;
       ac_entry[HOLD_RDIAG_LSB+:SLV_REAL_LEVELS*SLV_R_W] = ac_rec[SLV_ST_RDIAG_LSB+:SLV_REAL_LEVELS*SLV_R_W];
       ac_entry[HOLD_RES_LSB+:SLV_REAL_LEVELS*SLV_ST_RES_W] = ac_rec[SLV_ST_RES_LSB+:SLV_REAL_LEVELS*SLV_ST_RES_W];
       ac_entry[HOLD_SIG_LSB+:SLV_REAL_LEVELS*SLV_ST_SIG_W] = ac_rec[SLV_ST_SIG_LSB+:SLV_REAL_LEVELS*SLV_ST_SIG_W];
@@ -72,19 +83,19 @@ module slv_stats_acc (
     end
   endgenerate
 
-  // serializer: one position per cycle, lowest lane first, formation reads go first
+  // serializer: one layer per cycle, lowest lane first, formation reads go first
   reg  [SLV_NUM_LANE-1:0] ac_full_q;
   wire [SLV_NUM_LANE-1:0] ac_waiting;
   reg                     ac_busy_q;
   reg  [  SLV_LANE_W-1:0] ac_lane_q;
-  reg  [       POS_W-1:0] ac_pos_q;
+  reg  [     LAYER_W-1:0] ac_layer_q;
   reg  [  SLV_LANE_W-1:0] ac_pick;
   reg  [SLV_NUM_LANE-1:0] ac_done_mask;
   wire                    ac_issue;
   wire                    ac_last;
 
   assign ac_issue = ac_busy_q & ~form_rd;
-  assign ac_last = ac_issue & (ac_pos_q == POS_LAST);
+  assign ac_last = ac_issue & (ac_layer_q == LAYER_LAST);
   assign ac_waiting = ac_full_q & ~ac_done_mask;
 
   always @(*) begin
@@ -104,34 +115,35 @@ module slv_stats_acc (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ac_full_q <= {SLV_NUM_LANE{1'b0}};
-      ac_busy_q <= 1'b0;
-      ac_lane_q <= {SLV_LANE_W{1'b0}};
-      ac_pos_q  <= {POS_W{1'b0}};
+      ac_full_q  <= {SLV_NUM_LANE{1'b0}};
+      ac_busy_q  <= 1'b0;
+      ac_lane_q  <= {SLV_LANE_W{1'b0}};
+      ac_layer_q <= {LAYER_W{1'b0}};
     end else begin
       ac_full_q <= ac_waiting | acc_push;
       if (!ac_busy_q || ac_last) begin
-        ac_busy_q <= |ac_waiting;
-        ac_lane_q <= ac_pick;
-        ac_pos_q  <= {POS_W{1'b0}};
+        ac_busy_q  <= |ac_waiting;
+        ac_lane_q  <= ac_pick;
+        ac_layer_q <= {LAYER_W{1'b0}};
       end else if (ac_issue) begin
-        ac_pos_q <= ac_pos_q + 1'b1;
+        ac_layer_q <= ac_layer_q + 1'b1;
       end
     end
   end
 
-  // u0: operands of the position, the two levels' energies summed, entry read
-  reg  [           HOLD_W-1:0] ac_cur;
-  wire [  SLV_ST_ENTRY_AW-1:0] ac_addr;
-  wire [          LAYER_W-1:0] ac_layer;
-  wire                         ac_re;
-  wire [  SLV_ST_ENTRY_AW-1:0] ac_raddr;
+  // u0: the layer's two positions, operands, entry read
+  reg  [         HOLD_W-1:0] ac_cur;
+  wire [          POS_W-1:0] ac_pos_in_phase;
+  wire [          POS_W-1:0] ac_pos_quad;
+  wire [SLV_ST_ENTRY_AW-1:0] ac_addr;
+  wire                       ac_re;
+  wire [SLV_ST_ENTRY_AW-1:0] ac_raddr;
   // the macro columns are wider than the sums
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [     SLV_ST_RAM_W-1:0] ac_rdata;
+  wire [   SLV_ST_RAM_W-1:0] ac_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [   SLV_ST_ENTRIES-1:0] ac_entry_valid_q;
-  reg                          ac_rv_q;
+  reg  [ SLV_ST_ENTRIES-1:0] ac_entry_valid_q;
+  reg                        ac_rv_q;
 
   always @(*) begin
     ac_cur = ac_hold_q[0+:HOLD_W];
@@ -142,8 +154,9 @@ module slv_stats_acc (
     end
   end
 
-  assign ac_layer = ac_cur[HOLD_PERM_LSB+ac_pos_q*LAYER_W+:LAYER_W];
-  assign ac_addr = {ac_cur[HOLD_SET_LSB], ac_cur[HOLD_ALLOC_LSB+:SLV_ALLOC_W], ac_layer};
+  assign ac_pos_in_phase = ac_cur[HOLD_POS_LSB+2*ac_layer_q*POS_W+:POS_W];
+  assign ac_pos_quad = ac_cur[HOLD_POS_LSB+(2*ac_layer_q+1)*POS_W+:POS_W];
+  assign ac_addr = {ac_cur[HOLD_SET_LSB], ac_cur[HOLD_ALLOC_LSB+:SLV_ALLOC_W], ac_layer_q};
   assign ac_re = form_rd | ac_issue;
   assign ac_raddr = form_rd ? form_raddr : ac_addr;
 
@@ -151,37 +164,42 @@ module slv_stats_acc (
   reg [SLV_ST_ENTRY_AW-1:0] ac_u1_addr_q;
   reg [        SLV_R_W-1:0] ac_u1_r0_q;
   reg [        SLV_R_W-1:0] ac_u1_r1_q;
-  reg [ SLV_ST_RPAIR_W-1:0] ac_u1_res_q;
-  reg [ SLV_ST_SPAIR_W-1:0] ac_u1_sig_q;
+  reg [   SLV_ST_RES_W-1:0] ac_u1_res0_q;
+  reg [   SLV_ST_RES_W-1:0] ac_u1_res1_q;
+  reg [   SLV_ST_SIG_W-1:0] ac_u1_sig0_q;
+  reg [   SLV_ST_SIG_W-1:0] ac_u1_sig1_q;
 
   always @(posedge clk) begin
-    if (ac_re) begin
-      ac_rv_q <= ac_entry_valid_q[ac_raddr];
+    // both lookups run side by side, so the read address mux stays off this path
+    if (form_rd) begin
+      ac_rv_q <= ac_entry_valid_q[form_raddr];
+    end else if (ac_issue) begin
+      ac_rv_q <= ac_entry_valid_q[ac_addr];
     end
     if (ac_issue) begin
       ac_u1_addr_q <= ac_addr;
-      ac_u1_r0_q   <= ac_cur[HOLD_RDIAG_LSB+2*ac_pos_q*SLV_R_W+:SLV_R_W];
-      ac_u1_r1_q   <= ac_cur[HOLD_RDIAG_LSB+(2*ac_pos_q+1)*SLV_R_W+:SLV_R_W];
-      ac_u1_res_q  <= {1'b0, ac_cur[HOLD_RES_LSB+2*ac_pos_q*SLV_ST_RES_W+:SLV_ST_RES_W]}
-          + {1'b0, ac_cur[HOLD_RES_LSB+(2*ac_pos_q+1)*SLV_ST_RES_W+:SLV_ST_RES_W]};
-      ac_u1_sig_q  <= {1'b0, ac_cur[HOLD_SIG_LSB+2*ac_pos_q*SLV_ST_SIG_W+:SLV_ST_SIG_W]}
-          + {1'b0, ac_cur[HOLD_SIG_LSB+(2*ac_pos_q+1)*SLV_ST_SIG_W+:SLV_ST_SIG_W]};
+      ac_u1_r0_q   <= ac_cur[HOLD_RDIAG_LSB+ac_pos_in_phase*SLV_R_W+:SLV_R_W];
+      ac_u1_r1_q   <= ac_cur[HOLD_RDIAG_LSB+ac_pos_quad*SLV_R_W+:SLV_R_W];
+      ac_u1_res0_q <= ac_cur[HOLD_RES_LSB+ac_pos_in_phase*SLV_ST_RES_W+:SLV_ST_RES_W];
+      ac_u1_res1_q <= ac_cur[HOLD_RES_LSB+ac_pos_quad*SLV_ST_RES_W+:SLV_ST_RES_W];
+      ac_u1_sig0_q <= ac_cur[HOLD_SIG_LSB+ac_pos_in_phase*SLV_ST_SIG_W+:SLV_ST_SIG_W];
+      ac_u1_sig1_q <= ac_cur[HOLD_SIG_LSB+ac_pos_quad*SLV_ST_SIG_W+:SLV_ST_SIG_W];
     end
   end
 
-  // u1: squares of the two diagonal entries, stored sum masked by the entry's valid flop
-  wire [SLV_ST_ACC_W-1:0] ac_stored;
-  wire signed [SLV_R_W-1:0] ac_r0;
-  wire signed [SLV_R_W-1:0] ac_r1;
-  wire [           SQ_W-1:0] ac_sq0;
-  wire [           SQ_W-1:0] ac_sq1;
-  reg                        ac_u2_q;
-  reg [ SLV_ST_ENTRY_AW-1:0] ac_u2_addr_q;
-  reg [            SQ_W-1:0] ac_u2_sq0_q;
-  reg [            SQ_W-1:0] ac_u2_sq1_q;
-  reg [  SLV_ST_RPAIR_W-1:0] ac_u2_res_q;
-  reg [  SLV_ST_SPAIR_W-1:0] ac_u2_sig_q;
-  reg [    SLV_ST_ACC_W-1:0] ac_u2_base_q;
+  // u1: squares of the two diagonal entries, energy pairs, stored sum masked by the entry's valid flop
+  wire        [   SLV_ST_ACC_W-1:0] ac_stored;
+  wire signed [        SLV_R_W-1:0] ac_r0;
+  wire signed [        SLV_R_W-1:0] ac_r1;
+  wire        [           SQ_W-1:0] ac_sq0;
+  wire        [           SQ_W-1:0] ac_sq1;
+  reg                               ac_u2_q;
+  reg         [SLV_ST_ENTRY_AW-1:0] ac_u2_addr_q;
+  reg         [           SQ_W-1:0] ac_u2_sq0_q;
+  reg         [           SQ_W-1:0] ac_u2_sq1_q;
+  reg         [ SLV_ST_RPAIR_W-1:0] ac_u2_res_q;
+  reg         [ SLV_ST_SPAIR_W-1:0] ac_u2_sig_q;
+  reg         [   SLV_ST_ACC_W-1:0] ac_u2_base_q;
 
   assign ac_stored = ac_rv_q ? ac_rdata[SLV_ST_ACC_W-1:0] : {SLV_ST_ACC_W{1'b0}};
   assign form_rdata = ac_stored;
@@ -195,23 +213,16 @@ module slv_stats_acc (
       ac_u2_addr_q <= ac_u1_addr_q;
       ac_u2_sq0_q  <= ac_sq0;
       ac_u2_sq1_q  <= ac_sq1;
-      ac_u2_res_q  <= ac_u1_res_q;
-      ac_u2_sig_q  <= ac_u1_sig_q;
+      ac_u2_res_q  <= {1'b0, ac_u1_res0_q} + {1'b0, ac_u1_res1_q};
+      ac_u2_sig_q  <= {1'b0, ac_u1_sig0_q} + {1'b0, ac_u1_sig1_q};
       ac_u2_base_q <= ac_stored;
     end
   end
 
-  // u2: the newest value of the entry, then the sums
+  // u2: sums; updates of one entry are four issues apart, so the macro word is never stale
   reg                        ac_u3_q;
   reg  [SLV_ST_ENTRY_AW-1:0] ac_u3_addr_q;
   reg  [   SLV_ST_ACC_W-1:0] ac_u3_data_q;
-  reg                        ac_h1_q;
-  reg  [SLV_ST_ENTRY_AW-1:0] ac_h1_addr_q;
-  reg  [   SLV_ST_ACC_W-1:0] ac_h1_data_q;
-  reg                        ac_h2_q;
-  reg  [SLV_ST_ENTRY_AW-1:0] ac_h2_addr_q;
-  reg  [   SLV_ST_ACC_W-1:0] ac_h2_data_q;
-  reg  [   SLV_ST_ACC_W-1:0] ac_base;
   // the carries never rise, the checker watches them
   /* verilator lint_off UNUSEDSIGNAL */
   wire [      SLV_ST_R2_W:0] ac_r2_sum;
@@ -219,39 +230,20 @@ module slv_stats_acc (
   wire [    SLV_ST_SACC_W:0] ac_sig_sum;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // the read of u0 misses the writes of the three cycles that follow it
-  always @(*) begin
-    if (ac_u3_q && ac_u3_addr_q == ac_u2_addr_q) begin
-      ac_base = ac_u3_data_q;
-    end else if (ac_h1_q && ac_h1_addr_q == ac_u2_addr_q) begin
-      ac_base = ac_h1_data_q;
-    end else if (ac_h2_q && ac_h2_addr_q == ac_u2_addr_q) begin
-      ac_base = ac_h2_data_q;
-    end else begin
-      ac_base = ac_u2_base_q;
-    end
-  end
-
-  assign ac_r2_sum = {1'b0, ac_base[SLV_ST_R2_LSB+:SLV_ST_R2_W]}
+  assign ac_r2_sum = {1'b0, ac_u2_base_q[SLV_ST_R2_LSB+:SLV_ST_R2_W]}
       + {{(SLV_ST_R2_W + 1 - SQ_W) {1'b0}}, ac_u2_sq0_q}
       + {{(SLV_ST_R2_W + 1 - SQ_W) {1'b0}}, ac_u2_sq1_q};
-  assign ac_res_sum = {1'b0, ac_base[SLV_ST_RACC_LSB+:SLV_ST_RACC_W]}
+  assign ac_res_sum = {1'b0, ac_u2_base_q[SLV_ST_RACC_LSB+:SLV_ST_RACC_W]}
       + {{(SLV_ST_RACC_W + 1 - SLV_ST_RPAIR_W) {1'b0}}, ac_u2_res_q};
-  assign ac_sig_sum = {1'b0, ac_base[SLV_ST_SACC_LSB+:SLV_ST_SACC_W]}
+  assign ac_sig_sum = {1'b0, ac_u2_base_q[SLV_ST_SACC_LSB+:SLV_ST_SACC_W]}
       + {{(SLV_ST_SACC_W + 1 - SLV_ST_SPAIR_W) {1'b0}}, ac_u2_sig_q};
 
   always @(posedge clk) begin
     if (ac_u2_q) begin
       ac_u3_addr_q <= ac_u2_addr_q;
-      ac_u3_data_q <= {ac_sig_sum[SLV_ST_SACC_W-1:0], ac_res_sum[SLV_ST_RACC_W-1:0], ac_r2_sum[SLV_ST_R2_W-1:0]};
-    end
-    if (ac_u3_q) begin
-      ac_h1_addr_q <= ac_u3_addr_q;
-      ac_h1_data_q <= ac_u3_data_q;
-    end
-    if (ac_h1_q) begin
-      ac_h2_addr_q <= ac_h1_addr_q;
-      ac_h2_data_q <= ac_h1_data_q;
+      ac_u3_data_q <= {
+        ac_sig_sum[SLV_ST_SACC_W-1:0], ac_res_sum[SLV_ST_RACC_W-1:0], ac_r2_sum[SLV_ST_R2_W-1:0]
+      };
     end
   end
 
@@ -277,15 +269,11 @@ module slv_stats_acc (
       ac_u1_q          <= 1'b0;
       ac_u2_q          <= 1'b0;
       ac_u3_q          <= 1'b0;
-      ac_h1_q          <= 1'b0;
-      ac_h2_q          <= 1'b0;
       ac_entry_valid_q <= {SLV_ST_ENTRIES{1'b0}};
     end else begin
       ac_u1_q <= ac_issue;
       ac_u2_q <= ac_u1_q;
       ac_u3_q <= ac_u2_q;
-      ac_h1_q <= ac_u3_q;
-      ac_h2_q <= ac_h1_q;
       for (entry = 0; entry < SLV_ST_ENTRIES; entry = entry + 1) begin
         if (acc_clear && entry[SLV_ST_ENTRY_AW-1] == acc_clear_set) begin
           ac_entry_valid_q[entry] <= 1'b0;

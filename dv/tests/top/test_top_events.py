@@ -638,6 +638,48 @@ def test_model_log_limit_kind_order_and_meetings():
     assert events.final_counters()["EVLOG_LOST"] == 1 and events.lost
 
 
+def test_model_stats_dropped_counter_bit_and_kind():
+    timeline = Timeline()
+    _model, _expected, events = timeline.run(latency=3)
+    from model.top_model import EventRecord, _Settling
+    records = [EventRecord(100 + index, LATE_OUTPUT, alloc=index) for index in range(15)]
+    records += [EventRecord(200, SYM_SEQ, slot=9, symbol=3)]
+    for record in records:
+        record.time = record.cycle
+    events.records = sorted(records, key=lambda record: (record.cycle, record.kind))
+    # three records of slot 9 dropped in cycle 200, one more in 201 that is not reported again
+    events.add_drops([(200, None)] * 3 + [(201, None)], [(200, 4, 9)])
+    dropped_counter = spec.SLV_REG_CNT_BASE + 4 * spec.SLV_CNT_STATS_DROPPED
+    timeline.read(dropped_counter, 230)
+    timeline.read(spec.SLV_REG_IRQ_STATUS, 231)
+    timeline.write(spec.SLV_REG_CNT_CLEAR, 1 << spec.SLV_CNT_STATS_DROPPED, strb=0b0001, cycle=240)
+    timeline.read(dropped_counter, 241)
+    timeline.write(spec.SLV_REG_CNT_CLEAR, 1 << spec.SLV_CNT_STATS_DROPPED, strb=0b0010, cycle=250)
+    timeline.write(spec.SLV_REG_IRQ_STATUS, 1 << spec.SLV_IRQ_STATS_DROPPED, strb=0b0010, cycle=251)
+    timeline.read(dropped_counter, 252)
+    timeline.read(spec.SLV_REG_IRQ_STATUS, 253)
+    timeline.apb.sort(key=lambda transfer: transfer.cycle)
+    reads = events.replay(timeline.apb)
+    values = {transfer.cycle: (expected_value, mask) for transfer, expected_value, mask, _note in reads}
+    dropped_bit = 1 << spec.SLV_IRQ_STATS_DROPPED
+    lost_bit = 1 << spec.SLV_IRQ_EVLOG_LOST
+    assert values[230][0] == 4 and values[241][0] == 4 and values[252][0] == 0
+    others = 1 << spec.SLV_IRQ_FRAMING | 1 << spec.SLV_IRQ_LATE_OUTPUT
+    assert values[231][0] & values[231][1] == dropped_bit | lost_bit | others
+    assert values[253][0] & values[253][1] & dropped_bit == 0
+    # the report arrives with SYM_SEQ at a log with room for one and, being the higher kind, is the one lost
+    assert events.log[-1].kind == SYM_SEQ
+    lost = [r for r in events.records if not getattr(r, "logged", True)]
+    assert [(r.kind, r.alloc, r.slot, r.time) for r in lost] == [(spec.SLV_LOG_STATS_DROPPED, 4, 9, 200)]
+    assert events.final_counters()["EVLOG_LOST"] == 1
+    # the counter holds at all ones where the others wrap
+    held, wrapped = _Settling(), _Settling()
+    held.value = wrapped.value = 0xFFFF_FFFE
+    held.bump(0, 3, saturate=True)
+    wrapped.bump(0, 3)
+    assert held.value == 0xFFFF_FFFF and wrapped.value == 1
+
+
 # runners
 
 def test_late_output_long_stall():

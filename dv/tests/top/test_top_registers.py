@@ -13,8 +13,8 @@ SEED_REGISTERS = 5101
 SEED_SHADOW_PATTERN = 5102
 SEED_EVENT_REGISTERS = 5103
 
-UNMAPPED = [0x070, 0x07C, 0x080, 0x0FC, 0x800, 0xFFC]
-HOLES = [0x070, 0x074, 0x078, 0x07C, 0x080, 0x0A0, 0x0F0, 0x0FC, 0x800, 0x804, 0xA00, 0xC3C, 0xFF0, 0xFFC]
+UNMAPPED = [0x074, 0x07C, 0x080, 0x0FC, 0x800, 0xFFC]
+HOLES = [0x074, 0x078, 0x07C, 0x080, 0x0A0, 0x0F0, 0x0FC, 0x800, 0x804, 0xA00, 0xC3C, 0xFF0, 0xFFC]
 EVENT_COUNTER_RANGE = range(spec.SLV_CNT_LATE_INPUT, spec.SLV_NUM_CNT)
 TABLE_WORDS = spec.SLV_NUM_ALLOC * spec.SLV_DW_PER_ENTRY
 
@@ -195,11 +195,12 @@ async def registers_event_map(dut):
         expect(await env.apb.write(spec.SLV_REG_CNT_BASE + 4 * index, 0xFFFF_FFFF), slverr=True,
                what=f"write to counter {index}")
         expect(await env.apb.read(spec.SLV_REG_CNT_BASE + 4 * index), 0, what=f"counter {index} after write")
-    expect(await env.apb.write(spec.SLV_REG_CNT_CLEAR, 0xF00, strb=0b0010), what="CNT_CLEAR of counters 8 to 11")
+    expect(await env.apb.write(spec.SLV_REG_CNT_CLEAR, 0x1F00, strb=0b0010), what="CNT_CLEAR of counters 8 to 12")
 
-    # IRQ bits 6 to 8 in mask and status
-    event_bits = sum(1 << bit for bit in (spec.SLV_IRQ_LATE_INPUT, spec.SLV_IRQ_LATE_OUTPUT, spec.SLV_IRQ_EVLOG_LOST))
-    expect(await env.apb.write(spec.SLV_REG_IRQ_MASK, event_bits), what="IRQ_MASK bits 6 to 8")
+    # IRQ bits 6 to 8 and 10 in mask and status
+    event_bits = sum(1 << bit for bit in (spec.SLV_IRQ_LATE_INPUT, spec.SLV_IRQ_LATE_OUTPUT, spec.SLV_IRQ_EVLOG_LOST,
+                                          spec.SLV_IRQ_STATS_DROPPED))
+    expect(await env.apb.write(spec.SLV_REG_IRQ_MASK, event_bits), what="IRQ_MASK bits 6 to 8 and 10")
     expect(await env.apb.read(spec.SLV_REG_IRQ_MASK), event_bits, what="IRQ_MASK read back")
     expect(await env.apb.write(spec.SLV_REG_IRQ_MASK, 0xFFFF_FFFF, strb=0b0001), what="IRQ_MASK lane 0")
     expect(await env.apb.read(spec.SLV_REG_IRQ_MASK), 0xFF | event_bits, what="IRQ_MASK after lane 0")

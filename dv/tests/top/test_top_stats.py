@@ -7,6 +7,7 @@ from model import spec_constants as spec
 from model import stats_model as stats
 from model.top_model import Allocation
 from tb import SlvEnv
+from tb.events import EventLogReader
 from tb.runner import run_top
 from tb.scoreboard import Scoreboard
 from tb.sequences import send_channels, send_symbol, wait_until
@@ -23,11 +24,15 @@ SEED_UNREAD_PAGES = 9406
 SEED_RESET_MID_SLOT = 9407
 SEED_LAYERS_AND_ERASURES = 9408
 SEED_BACK_TO_BACK_SLOTS = 9409
+SEED_DROPPED_RECORDS = 9410
+SEED_COMMITS_FAR_APART = 9411
 
 QPSK, QAM16, QAM64, QAM256 = (spec.SLV_MOD_QPSK, spec.SLV_MOD_QAM16, spec.SLV_MOD_QAM64, spec.SLV_MOD_QAM256)
 STROBE_SPACING = 4
 PUBLISH_DELAY = stats.FORM_START + stats.FORM_CYCLES
 STRIDE_PAGES = 1500
+DROPPED_MASK = 1 << spec.SLV_IRQ_STATS_DROPPED
+DROPPED_COUNTER = spec.SLV_REG_CNT_BASE + 4 * spec.SLV_CNT_STATS_DROPPED
 
 
 def schedule_slot(env, first_cycle):
@@ -486,6 +491,135 @@ async def stats_back_to_back_slots(dut):
     assert not errors, errors
 
 
+async def short_slot(env, scenario, table, slot, strobe_cycle=None):
+    """A slot whose one-PRB allocations fill the first 16 subcarriers of symbol 0, then a short symbol 13."""
+    strobe = await next_slot(env, scenario, table, slot, strobe_cycle=strobe_cycle)
+    words = scenario.symbol_words(table, slot, 0)
+    env.re.send_symbol(0, samples=lambda subcarrier: words[subcarrier], length=16, tlast_at=15)
+    short_symbol13(env)
+    await env.re.wait_idle(5000)
+    return strobe
+
+
+async def drop_figures(env):
+    """Counter STATS_DROPPED, IRQ_STATUS, the irq line and the STATS_DROPPED records of the event log."""
+    counter = (await env.apb.read(DROPPED_COUNTER)).data
+    irq_status = await env.apb.read_reg("IRQ_STATUS")
+    line = int(env.dut.irq.value)
+    records = await EventLogReader(env.apb).drain()
+    for record in records:
+        cocotb.log.info("measured: event record %s", record)
+    dropped = [r for r in records if r.kind == spec.SLV_LOG_STATS_DROPPED]
+    return counter, irq_status, line, dropped
+
+
+def dropped_tiles(model):
+    return [(cycle, record.alloc, record.slot, record.erase) for cycle, record in model.dropped]
+
+
+@cocotb.test()
+async def stats_dropped_records(dut):
+    env, irq = await start(dut, mask=0)
+    table0 = [Allocation(0x6100, 0, 1, layers=2, mod=QPSK, sym_count=1)]
+    table2 = [Allocation(0x6200, 0, 1, layers=4, mod=QAM16, sym_count=1)]
+    scenario = StatsScenario(SEED_DROPPED_RECORDS, nvar=0.01)
+
+    # slot 2 runs while set 0 still drains and forms slot 0's page, so its records and its commit find it busy
+    await short_slot(env, scenario, table0, 0)
+    strobe1 = await next_slot(env, scenario, [], 1)
+    commit0 = strobe1 + stats.COMMIT_OFFSET["strobe"]
+    await short_slot(env, scenario, table2, 2)
+    strobe3 = await next_slot(env, scenario, [], 3, strobe_cycle=max(env.clock.cycle() + 10,
+                                                                      commit0 + stats.FORM_START + 200))
+    commit2 = strobe3 + stats.COMMIT_OFFSET["strobe"]
+    assert commit0 + stats.FORM_START < commit2 < commit0 + PUBLISH_DELAY, \
+        "slot 2 was meant to commit while slot 0's page is formed"
+    await wait_page(env, commit0)
+    _, words = await read_page(env, 1)
+    await env.wait_llr_idle()
+
+    # the interrupt is masked while the records are dropped, then enabled and cleared
+    counter, irq_status, masked_line, logged = await drop_figures(env)
+    mask_write = await env.apb.write_reg("IRQ_MASK", DROPPED_MASK)
+    await env.cycles(2)
+    enabled_line = int(dut.irq.value)
+    await env.apb.write_reg("IRQ_STATUS", DROPPED_MASK)
+    cleared_status = await env.apb.read_reg("IRQ_STATUS")
+    await env.cycles(2)
+    cleared_line = int(dut.irq.value)
+    board, model = await finish(env)
+
+    slot2_tiles = tiles_of(board, 0x6200, slot=2)
+    cocotb.log.info("measured: commits in cycles %d and %d, STATS_DROPPED %d, model %d (%s), IRQ_STATUS 0x%03x, "
+                    "irq %d masked, %d enabled, %d after the clear; irq rises %s", commit0, commit2, counter,
+                    len(model.dropped), dropped_tiles(model), irq_status, masked_line, enabled_line, cleared_line,
+                    irq.rises())
+    errors = []
+    if counter != len(model.dropped):
+        errors.append(f"STATS_DROPPED reads {counter}, model {len(model.dropped)}")
+    if len(model.dropped) != len(slot2_tiles) or any(record.slot != 2 for _, record in model.dropped):
+        errors.append(f"the model drops {dropped_tiles(model)}, the rule drops the {len(slot2_tiles)} tiles of "
+                      f"slot 2")
+    if not (irq_status >> spec.SLV_IRQ_STATS_DROPPED) & 1 or (cleared_status >> spec.SLV_IRQ_STATS_DROPPED) & 1:
+        errors.append(f"IRQ_STATUS 0x{irq_status:03x} with drops, 0x{cleared_status:03x} after the clear")
+    if masked_line or any(cycle <= mask_write.cycle for cycle in irq.rises()):
+        errors.append("irq rose while STATS_DROPPED was masked")
+    if not enabled_line or cleared_line:
+        errors.append(f"irq {enabled_line} after the mask write and {cleared_line} after the clear")
+    wanted = [(cycle, alloc, slot, env.timer.time_at(cycle)) for cycle, alloc, slot in model.drop_reports]
+    got = [(None, r.alloc, r.slot, r.time) for r in logged]
+    if [item[1:] for item in wanted] != [item[1:] for item in got] or len(wanted) != 1:
+        errors.append(f"STATS_DROPPED records (alloc, slot, stamp) {got}, model {wanted}")
+    if any(r.rnti or r.symbol or r.cause for r in logged):
+        errors.append("a STATS_DROPPED record names fields other than alloc and slot")
+    if [page.slot for page in model.published] != [0] or words[1] & 0xFFFF != len(tiles_of(board, 0x6100, 0)):
+        errors.append(f"pages of slots {[page.slot for page in model.published]}, slot 0 tiles word 0x{words[1]:x}")
+    assert not errors, errors
+
+
+@cocotb.test()
+async def stats_commits_far_apart(dut):
+    env, irq = await start(dut, mask=DROPPED_MASK)
+    table0 = [Allocation(0x6300, 0, 1, layers=2, mod=QPSK, sym_count=1)]
+    table2 = [Allocation(0x6400, 0, 1, layers=4, mod=QAM16, sym_count=1)]
+    scenario = StatsScenario(SEED_COMMITS_FAR_APART, nvar=0.01)
+
+    # the same slots as the dropped-records test, with slot 2 started once slot 0's page is placed
+    await short_slot(env, scenario, table0, 0)
+    strobe1 = await next_slot(env, scenario, [], 1)
+    commit0 = strobe1 + stats.COMMIT_OFFSET["strobe"]
+    await wait_page(env, commit0)
+    await short_slot(env, scenario, table2, 2)
+    strobe3 = await next_slot(env, scenario, [], 3)
+    commit2 = strobe3 + stats.COMMIT_OFFSET["strobe"]
+
+    # slot 0's page is never released, so slot 2's page waits behind it until the release
+    await wait_page(env, commit2)
+    waiting = (await env.apb.read(spec.SLV_REG_STATS_STATUS)).data
+    await release(env)
+    status, words = await read_page(env, 1)
+    await env.wait_llr_idle()
+    counter, irq_status, line, logged = await drop_figures(env)
+    board, model = await finish(env)
+
+    slot2_tiles = len(tiles_of(board, 0x6400, slot=2))
+    cocotb.log.info("measured: STATS_DROPPED %d, IRQ_STATUS 0x%03x, irq %d, irq rises %s, pages of slots %s placed "
+                    "in cycles %s, commits in cycles %d and %d; STATS_STATUS 0x%08x before the release, 0x%08x "
+                    "after; slot 2 word 1 0x%08x, %d tiles", counter, irq_status, line, irq.rises(),
+                    [page.slot for page in model.published], [page.place for page in model.published], commit0,
+                    commit2, waiting, status, words[1], slot2_tiles)
+    assert not model.dropped, f"the model drops {dropped_tiles(model)}"
+    assert counter == 0 and not (irq_status >> spec.SLV_IRQ_STATS_DROPPED) & 1
+    assert not line and not irq.rises() and not logged
+    assert [page.slot for page in model.published] == [0, 2]
+    assert [page.place for page in model.published] == [commit0 + PUBLISH_DELAY, commit2 + PUBLISH_DELAY]
+    assert (waiting >> spec.SLV_SS_READY) & 1 and (waiting >> spec.SLV_SS_WAITING) & 1, \
+        f"STATS_STATUS 0x{waiting:08x} with slot 2's page placed behind slot 0's"
+    front_slot = (status >> spec.SLV_SS_SLOT_LSB) & 0xFF
+    assert front_slot == 2, f"front page of slot {front_slot} after the release"
+    assert words[1] & 0xFFFF == slot2_tiles > 0, f"slot 2's page counts 0x{words[1]:08x}, {slot2_tiles} tiles sent"
+
+
 def run(testcase, seed):
     run_top("test_top_stats", Path(__file__).parent, testcase, seed)
 
@@ -524,3 +658,11 @@ def test_stats_layers_and_erasures():
 
 def test_stats_back_to_back_slots():
     run("stats_back_to_back_slots", SEED_BACK_TO_BACK_SLOTS)
+
+
+def test_stats_dropped_records():
+    run("stats_dropped_records", SEED_DROPPED_RECORDS)
+
+
+def test_stats_commits_far_apart():
+    run("stats_commits_far_apart", SEED_COMMITS_FAR_APART)

@@ -90,9 +90,14 @@ LOGGED = [
     (P["SLV_EV_SYM_SEQ"], P["SLV_LOG_SYM_SEQ"], P["SLV_EV_LAT"], dict(sym="ing_ev_sym", slot="ing_ev_slot")),
 ]
 
+# the statistics unit's record comes on st_ev_drop_log rather than on an event pulse
+DROP_LOGGED = (P["SLV_LOG_STATS_DROPPED"], P["SLV_EV_LAT"], dict(alloc="st_ev_drop_alloc", slot="st_ev_drop_slot"))
+
 # record fields that the host takes from other units, with their widths
 EVENT_FIELDS = dict(ing_ev_li_cause=1, ing_ev_li_sym=4, ing_ev_li_slot=8, out_ev_alloc=4, out_ev_rnti=16,
-                    out_ev_slot=8, out_ev_sym=4, cs_ev_alloc=4, cs_ev_slot=8, ing_ev_sym=4, ing_ev_slot=8)
+                    out_ev_slot=8, out_ev_sym=4, cs_ev_alloc=4, cs_ev_slot=8, ing_ev_sym=4, ing_ev_slot=8,
+                    st_ev_drop_alloc=4, st_ev_drop_slot=8)
+DROP_MAX = (1 << P["SLV_EV_DROP_W"]) - 1
 
 
 def record_words(kind, time, cause=0, alloc=0, sym=0, slot=0, rnti=0):
@@ -277,21 +282,22 @@ class HostModel:
         mask = byte_mask(strb)
         return (old & ~mask) | (data & mask)
 
-    def log_events(self, events, fields, time_count):
+    def log_events(self, events, fields, time_count, drop_log=0):
         """Queue the records of this cycle's event pulses for the cycle in which they enter the log."""
         now = self.cycle_count
         self.times[now] = time_count
         self.times.pop(now - 8, None)
-        for event, kind, latency, taken in LOGGED:
-            if not (events >> event) & 1:
-                continue
+        sources = [(kind, latency, taken) for event, kind, latency, taken in LOGGED if (events >> event) & 1]
+        if drop_log:
+            sources.append(DROP_LOGGED)
+        for kind, latency, taken in sources:
             condition = now - latency
             values = {name: fields.get(port, 0) for name, port in taken.items()}
             words = record_words(kind, self.times.get(condition, 0), **values)
             self.arrivals.setdefault(condition + EVLOG_LAT, []).append((kind, words))
 
     def cycle(self, access=None, capture=0, commit=0, events=0, fields=None, time_count=0, publish=0,
-              overrun=0):
+              overrun=0, drop=0, drop_log=0):
         """Advance one clock edge. access is (write, addr, data, strb) for a completing access."""
         result = None
         write_ok = None
@@ -309,7 +315,7 @@ class HostModel:
         written = data & byte_mask(strb)
 
         # event log: the read removes first, then this cycle's records enter in kind order
-        self.log_events(events, fields or {}, time_count)
+        self.log_events(events, fields or {}, time_count, drop_log)
         if popping:
             self.log.pop(0)
         entering = sorted(self.arrivals.pop(self.cycle_count, []), key=lambda item: item[0])
@@ -333,9 +339,13 @@ class HostModel:
             increments[counter] += (events >> event) & 1
         increments[P["SLV_CNT_EVLOG_LOST"]] += lost
         increments[P["SLV_CNT_STATS_OVERRUN"]] += overrun
+        increments[P["SLV_CNT_STATS_DROPPED"]] += drop
         for n in range(NUM_CNT):
             base = 0 if (clear >> n) & 1 else self.counters[n]
-            self.counters[n] = (base + increments[n]) & MASK32
+            if n == P["SLV_CNT_STATS_DROPPED"]:
+                self.counters[n] = min(base + increments[n], MASK32)
+            else:
+                self.counters[n] = (base + increments[n]) & MASK32
 
         # interrupt status: clear, then set
         irq_set = 0
@@ -350,6 +360,8 @@ class HostModel:
             irq_set |= 1 << P["SLV_IRQ_EVLOG_LOST"]
         if publish:
             irq_set |= 1 << P["SLV_IRQ_STATS_READY"]
+        if drop:
+            irq_set |= 1 << P["SLV_IRQ_STATS_DROPPED"]
         irq_clear = written & ((1 << NUM_IRQ) - 1) if kind == "irq_status" else 0
         self.irq_status = (self.irq_status & ~irq_clear) | irq_set
         if kind == "irq_mask":

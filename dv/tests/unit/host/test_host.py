@@ -8,7 +8,8 @@ from cocotb.triggers import RisingEdge, Timer
 from cocotbext.apb import Apb4Bus, ApbMaster
 
 from common import slv_runner
-from host_model import EVENT_FIELDS, FIELDS, NUM_ALLOC, NUM_CNT, P, STATS_WORDS, HostModel, read_include
+from host_model import (DROP_MAX, EVENT_FIELDS, FIELDS, MASK32, NUM_ALLOC, NUM_CNT, NUM_IRQ, P, STATS_WORDS, HostModel,
+                        read_include)
 
 SEED_HOST = 2207
 SEED_HOST_EVENTS = 2211
@@ -16,6 +17,7 @@ SEED_HOST_SOAK = 2213
 SEED_HOST_TABLES = 2217
 SEED_HOST_EVLOG = 2219
 SEED_HOST_DECODE = 2221
+SEED_HOST_DROPS = 2223
 
 CLOCK_NS = 10
 SOAK_CYCLES = 4000
@@ -26,7 +28,7 @@ HEADER = Path(__file__).resolve().parents[4] / "sw" / "slv_regs.h"
 TIME_START = 0x0000_00AB_FFFF_FFF0
 
 # unmapped byte addresses sampled from every hole of the map
-HOLE_ADDRESSES = [0x070, 0x074, 0x07C, 0x0A0, 0x0FC, 0x800, 0x804, 0xC00, 0xFFC]
+HOLE_ADDRESSES = [0x074, 0x078, 0x07C, 0x0A0, 0x0FC, 0x800, 0x804, 0xC00, 0xFFC]
 MISALIGNED_ADDRESSES = [0x001, 0x002, 0x003, 0x005, 0x022, 0x031, 0x03F, 0x041, 0x102, 0x1FF, 0x203, 0x301,
                         0x401, 0x7FE]
 REGISTER_ADDRESSES = ["SLV_REG_ID", "SLV_REG_SLOT_NEXT", "SLV_REG_ALLOC_COUNT", "SLV_REG_ARM", "SLV_REG_STATUS",
@@ -34,6 +36,10 @@ REGISTER_ADDRESSES = ["SLV_REG_ID", "SLV_REG_SLOT_NEXT", "SLV_REG_ALLOC_COUNT", 
                       "SLV_REG_EVLOG_STATUS", "SLV_REG_STATS_STATUS", "SLV_REG_STATS_ACK", "SLV_REG_EVLOG_DATA0",
                       "SLV_REG_EVLOG_DATA1", "SLV_REG_EVLOG_DATA2", "SLV_REG_EVLOG_DATA3"]
 EVLOG_DATA = [P["SLV_REG_EVLOG_DATA0"] + 4 * word for word in range(4)]
+ALL_IRQ = (1 << NUM_IRQ) - 1
+ALL_COUNTERS = (1 << NUM_CNT) - 1
+DROPPED_COUNTER = P["SLV_REG_CNT_BASE"] + 4 * P["SLV_CNT_STATS_DROPPED"]
+DROPPED_IRQ = 1 << P["SLV_IRQ_STATS_DROPPED"]
 
 
 class HostBench:
@@ -67,6 +73,8 @@ class HostBench:
         dut.ev_pulse.value = 0
         dut.st_ev_publish.value = 0
         dut.st_ev_overrun.value = 0
+        dut.st_ev_drop.value = 0
+        dut.st_ev_drop_log.value = 0
         dut.st_rd_data.value = 0
         for name in EVENT_FIELDS:
             getattr(dut, name).value = 0
@@ -103,7 +111,7 @@ class HostBench:
         assert int(dut.host_in_deadline.value) == model.in_deadline, f"host_in_deadline at cycle {self.cycles}"
 
     async def step(self, phase=None, access=None, capture=0, commit=0, events=0, port_en=1, fields=None,
-                   publish=0, overrun=0):
+                   publish=0, overrun=0, drop=0, drop_log=0):
         """One cycle: drive inputs after the edge, check outputs, then take the next edge."""
         dut, model = self.dut, self.model
         dut.port_en.value = port_en
@@ -112,6 +120,8 @@ class HostBench:
         dut.ev_pulse.value = events
         dut.st_ev_publish.value = publish
         dut.st_ev_overrun.value = overrun
+        dut.st_ev_drop.value = drop
+        dut.st_ev_drop_log.value = drop_log
         if fields is None:
             fields = {name: self.rng.getrandbits(width) for name, width in EVENT_FIELDS.items()}
         for name, value in fields.items():
@@ -146,7 +156,7 @@ class HostBench:
             assert int(dut.s_apb_pslverr.value) == 0
         time_now = int(dut.time_count.value)
         expected = model.cycle(access if completing else None, capture, commit, events, fields, time_now, publish,
-                               overrun)
+                               overrun, drop, drop_log)
         assert int(dut.host_st_ack.value) == model.st_ack, f"host_st_ack at cycle {self.cycles}"
         if completing:
             error, rdata = expected
@@ -202,6 +212,13 @@ class HostBench:
                 await self.read(P[base] + offset)
         for word in range(0, STATS_WORDS, 17):
             await self.read(P["SLV_REG_STATS_BASE"] + 4 * word)
+
+
+def random_drops(rng, rate):
+    """Drop count and log report as the statistics unit gives them, the report only with a drop."""
+    if rng.random() >= rate:
+        return dict(drop=0, drop_log=0)
+    return dict(drop=rng.randint(1, DROP_MAX), drop_log=rng.randrange(2))
 
 
 def good_entry(start_prb, prb_count, rnti=0x100, layers=2):
@@ -264,6 +281,7 @@ async def host_reset_and_apb_master(dut):
 
     # read-only registers refuse writes and keep their value
     for addr in (P["SLV_REG_ID"], P["SLV_REG_STATUS"], P["SLV_REG_CNT_BASE"], P["SLV_REG_CNT_BASE"] + 44,
+                 DROPPED_COUNTER,
                  P["SLV_REG_ACTIVE_BASE"], P["SLV_REG_ACTIVE_BASE"] + 0xF4,
                  P["SLV_REG_PENDING_BASE"] + 8, P["SLV_REG_PENDING_BASE"] + 0xFC, P["SLV_REG_STATS_STATUS"],
                  *EVLOG_DATA, P["SLV_REG_STATS_BASE"], P["SLV_REG_STATS_BASE"] + 0x3FC):
@@ -308,7 +326,7 @@ async def host_counter_and_irq_races(dut):
     await bench.start()
     all_events = (1 << P["SLV_EV_NUM"]) - 1
 
-    await bench.write(P["SLV_REG_IRQ_MASK"], 0x3FF)
+    await bench.write(P["SLV_REG_IRQ_MASK"], ALL_IRQ)
     for event in range(P["SLV_EV_NUM"]):
         counter = P["SLV_REG_CNT_BASE"] + 4 * (event + 1)
         await bench.idle(1, events=1 << event)
@@ -322,13 +340,13 @@ async def host_counter_and_irq_races(dut):
         assert result[1] == 1
 
     # w1c in the cycle the same bit is set again leaves it set
-    await bench.write(P["SLV_REG_IRQ_STATUS"], 0x3FF, events=1 << P["SLV_EV_LATE_CHAN"])
+    await bench.write(P["SLV_REG_IRQ_STATUS"], ALL_IRQ, events=1 << P["SLV_EV_LATE_CHAN"])
     result = await bench.read(P["SLV_REG_IRQ_STATUS"])
     assert result[1] == 1 << P["SLV_IRQ_LATE_CHAN"]
-    await bench.write(P["SLV_REG_IRQ_STATUS"], 0x3FF, events=1 << P["SLV_EV_LATE_OUTPUT"], publish=1)
+    await bench.write(P["SLV_REG_IRQ_STATUS"], ALL_IRQ, events=1 << P["SLV_EV_LATE_OUTPUT"], publish=1)
     result = await bench.read(P["SLV_REG_IRQ_STATUS"])
     assert result[1] == 1 << P["SLV_IRQ_LATE_OUTPUT"] | 1 << P["SLV_IRQ_STATS_READY"]
-    await bench.write(P["SLV_REG_IRQ_STATUS"], 0x3FF)
+    await bench.write(P["SLV_REG_IRQ_STATUS"], ALL_IRQ)
     await bench.idle(4)
 
     # the statistics overrun counter
@@ -340,34 +358,126 @@ async def host_counter_and_irq_races(dut):
     assert result[1] == 1
 
     # bits 8 and up of the clear and interrupt registers sit in byte lane 1
-    await bench.write(P["SLV_REG_CNT_CLEAR"], 0xFFF, strb=0x1)
+    await bench.idle(1, drop=1)
+    await bench.write(P["SLV_REG_CNT_CLEAR"], ALL_COUNTERS, strb=0x1)
     result = await bench.read(P["SLV_REG_CNT_BASE"] + 4 * P["SLV_CNT_LATE_INPUT"])
     assert result[1] != 0
-    await bench.write(P["SLV_REG_IRQ_MASK"], 0x3FF, strb=0x2)
+    result = await bench.read(DROPPED_COUNTER)
+    assert result[1] == 1
+    await bench.write(P["SLV_REG_IRQ_MASK"], ALL_IRQ, strb=0x2)
     result = await bench.read(P["SLV_REG_IRQ_MASK"])
-    assert result[1] == 0x3FF
+    assert result[1] == ALL_IRQ
 
     # clear of all counters while all count
-    await bench.write(P["SLV_REG_CNT_CLEAR"], 0xFFF, events=all_events, overrun=1)
+    await bench.write(P["SLV_REG_CNT_CLEAR"], ALL_COUNTERS, events=all_events, overrun=1, drop=DROP_MAX)
     for n in range(1, NUM_CNT):
         if n == P["SLV_CNT_EVLOG_LOST"]:
             continue
         result = await bench.read(P["SLV_REG_CNT_BASE"] + 4 * n)
-        assert result[1] == 1
+        assert result[1] == (DROP_MAX if n == P["SLV_CNT_STATS_DROPPED"] else 1)
     await bench.idle(4)
 
     # masking, one bit at a time
     for bit in range(P["SLV_NUM_IRQ"]):
-        await bench.write(P["SLV_REG_IRQ_STATUS"], 0x3FF)
+        await bench.write(P["SLV_REG_IRQ_STATUS"], ALL_IRQ)
         await bench.write(P["SLV_REG_IRQ_MASK"], 1 << bit)
         for event in range(P["SLV_EV_NUM"]):
             await bench.idle(2, events=1 << event)
         await bench.idle(2, capture=1)
         await bench.idle(2, commit=1)
         await bench.idle(2, publish=1)
+        await bench.idle(2, drop=1)
         for _ in range(3):
             await bench.read(EVLOG_DATA[3])
     await bench.write(P["SLV_REG_IRQ_MASK"], 0)
+
+
+@cocotb.test()
+async def host_dropped_records(dut):
+    """Counter STATS_DROPPED, its clear and interrupt bit in byte lane 1, and the STATS_DROPPED record."""
+    random.seed(SEED_HOST_DROPS)
+    bench = HostBench(dut)
+    await bench.start()
+    model = bench.model
+    clear = P["SLV_REG_CNT_CLEAR"]
+    dropped_bit = 1 << P["SLV_CNT_STATS_DROPPED"]
+
+    # the counter adds the count of each cycle, and a read in the cycle of a drop returns the old value
+    for count in range(1, DROP_MAX + 1):
+        await bench.idle(1, drop=count)
+    result = await bench.read(DROPPED_COUNTER, drop=2)
+    assert result[1] == 6
+    result = await bench.read(DROPPED_COUNTER)
+    assert result[1] == 8
+
+    # bit 12 of CNT_CLEAR needs PSTRB[1], and a clear in the cycle of a drop leaves that cycle's count
+    await bench.write(clear, dropped_bit, strb=0x1)
+    result = await bench.read(DROPPED_COUNTER)
+    assert result[1] == 8
+    await bench.write(clear, dropped_bit, strb=0x2)
+    result = await bench.read(DROPPED_COUNTER)
+    assert result[1] == 0
+    await bench.write(clear, dropped_bit, strb=0x2, drop=DROP_MAX)
+    result = await bench.read(DROPPED_COUNTER)
+    assert result[1] == DROP_MAX
+    await bench.write(clear, ALL_COUNTERS & ~dropped_bit)
+    result = await bench.read(DROPPED_COUNTER)
+    assert result[1] == DROP_MAX
+
+    # the status bit sits in byte lane 1 and stays set when cleared in the cycle of a drop
+    result = await bench.read(P["SLV_REG_IRQ_STATUS"])
+    assert result[1] == DROPPED_IRQ
+    await bench.write(P["SLV_REG_IRQ_STATUS"], DROPPED_IRQ, strb=0x1)
+    result = await bench.read(P["SLV_REG_IRQ_STATUS"])
+    assert result[1] == DROPPED_IRQ
+    await bench.write(P["SLV_REG_IRQ_STATUS"], DROPPED_IRQ, strb=0x2, drop=1)
+    result = await bench.read(P["SLV_REG_IRQ_STATUS"])
+    assert result[1] == DROPPED_IRQ
+    await bench.write(P["SLV_REG_IRQ_STATUS"], DROPPED_IRQ, strb=0x2)
+    result = await bench.read(P["SLV_REG_IRQ_STATUS"])
+    assert result[1] == 0
+
+    # irq, checked every cycle, rises only with the mask bit, which also needs PSTRB[1]
+    await bench.idle(2, drop=1)
+    assert model.irq == 0
+    await bench.write(P["SLV_REG_IRQ_MASK"], DROPPED_IRQ, strb=0x1)
+    result = await bench.read(P["SLV_REG_IRQ_MASK"])
+    assert result[1] == 0
+    await bench.write(P["SLV_REG_IRQ_MASK"], DROPPED_IRQ, strb=0x2)
+    assert model.irq == 1
+    await bench.write(P["SLV_REG_IRQ_STATUS"], DROPPED_IRQ, strb=0x2)
+    assert model.irq == 0
+    await bench.idle(1, drop=1)
+    assert model.irq == 1
+    await bench.write(P["SLV_REG_IRQ_STATUS"], DROPPED_IRQ, strb=0x2)
+    await bench.write(P["SLV_REG_IRQ_MASK"], 0)
+
+    # a report is logged with its allocation and slot, stamped with the cycle before the report
+    fields = {name: 0 for name in EVENT_FIELDS}
+    fields.update(st_ev_drop_alloc=0xA, st_ev_drop_slot=0x5C, out_ev_rnti=0xBEEF, ing_ev_sym=0x9)
+    report_cycle = model.cycle_count
+    await bench.idle(1, drop=1, drop_log=1, fields=fields)
+    stamp = model.times[report_cycle] - 1
+    await bench.idle(2)
+    words = [(await bench.read(addr))[1] for addr in EVLOG_DATA]
+    kind_word = (P["SLV_LOG_STATS_DROPPED"] | 0xA << P["SLV_EL0_ALLOC_LSB"] | 0x5C << P["SLV_EL0_SLOT_LSB"]
+                 | 1 << P["SLV_EL0_VALID"])
+    assert words == [kind_word, 0, stamp & MASK32, stamp >> 32], [hex(word) for word in words]
+
+    # drops without a report, and a report's fields while st_ev_drop_log is low, log nothing
+    await bench.idle(1, drop=DROP_MAX)
+    await bench.idle(1, drop=0, drop_log=0)
+    await bench.idle(3)
+    result = await bench.read(P["SLV_REG_EVLOG_STATUS"])
+    assert result[1] == 0
+
+    # a report in the condition cycle of LATE_CHAN and SYM_SEQ enters after them
+    await bench.idle(1, events=event_bits("LATE_CHAN", "SYM_SEQ"), drop=2, drop_log=1)
+    await bench.idle(3)
+    assert [words[0] & 0xF for words in model.log] == [P["SLV_LOG_LATE_CHAN"], P["SLV_LOG_SYM_SEQ"],
+                                                        P["SLV_LOG_STATS_DROPPED"]]
+    await pop_all(bench)
+    await bench.read_all()
 
 
 @cocotb.test()
@@ -471,7 +581,7 @@ async def host_validation_rules(dut):
         await bench.read(P["SLV_REG_STATUS"])
         await bench.read(P["SLV_REG_ACTIVE_BASE"] + 8)
         await bench.read(P["SLV_REG_CNT_BASE"] + 4 * P["SLV_CNT_INVALID_DESC"])
-        await bench.write(P["SLV_REG_IRQ_STATUS"], 0x3FF)
+        await bench.write(P["SLV_REG_IRQ_STATUS"], ALL_IRQ)
 
     # ordering against the entry before it as written, valid or not
     layouts = [
@@ -555,7 +665,7 @@ async def host_random_soak(dut):
                 commit, pending_capture = 1, False
             events = rng.getrandbits(P["SLV_EV_NUM"]) if rng.random() < 0.2 else 0
             return dict(capture=capture, commit=commit, events=events, publish=int(rng.random() < 0.05),
-                        overrun=int(rng.random() < 0.05))
+                        overrun=int(rng.random() < 0.05), **random_drops(rng, 0.1))
 
         setup = pulses()
         await bench.step("setup", (write, addr, data, strb), **setup)
@@ -574,16 +684,16 @@ async def host_reset_mid_traffic(dut):
     for entry in range(3):
         await bench.write_entry(entry, good_entry(20 * entry, 10))
     await bench.write(P["SLV_REG_ALLOC_COUNT"], 3)
-    await bench.write(P["SLV_REG_IRQ_MASK"], 0x3FF)
+    await bench.write(P["SLV_REG_IRQ_MASK"], ALL_IRQ)
     await bench.write(P["SLV_REG_ARM"], 1)
     await bench.idle(1, capture=1)
-    await bench.idle(1, commit=1, events=0x1FF)
+    await bench.idle(1, commit=1, events=0x1FF, drop=DROP_MAX, drop_log=1)
     await bench.write(P["SLV_REG_ARM"], 1)
     await bench.idle(1, capture=1)
     await bench.idle(4)
     result = await bench.read(P["SLV_REG_EVLOG_STATUS"])
-    assert result[1] == 7
-    await bench.idle(1, events=0x1FF)
+    assert result[1] == 8
+    await bench.idle(1, events=0x1FF, drop=DROP_MAX, drop_log=1)
 
     # reset lands in the middle of a write to the shadow, with records in the log and on their way
     dut.s_apb_psel.value = 1
@@ -593,6 +703,8 @@ async def host_reset_mid_traffic(dut):
     dut.s_apb_pwdata.value = 0xFFFF_FFFF
     dut.s_apb_pstrb.value = 0xF
     dut.ev_pulse.value = 0x1FF
+    dut.st_ev_drop.value = DROP_MAX
+    dut.st_ev_drop_log.value = 1
     await Timer(CLOCK_NS // 2, "ns")
     dut.rst_n.value = 0
     dut.port_en.value = 0
@@ -607,6 +719,8 @@ async def host_reset_mid_traffic(dut):
     bench.model.tm, bench.model.st = tm, st
     bench.check_outputs()
     dut.ev_pulse.value = 0
+    dut.st_ev_drop.value = 0
+    dut.st_ev_drop_log.value = 0
     dut.s_apb_psel.value = 0
     dut.s_apb_penable.value = 0
     await RisingEdge(dut.clk)
@@ -644,14 +758,14 @@ async def host_event_log_rules(dut):
     model = bench.model
     await bench.write(P["SLV_REG_IRQ_MASK"], 1 << P["SLV_IRQ_EVLOG_LOST"])
 
-    # all seven kinds of one condition cycle enter together, lowest kind first
-    await bench.idle(1, events=LOGGED_ONE_CYCLE)
+    # all eight kinds of one condition cycle enter together, lowest kind first
+    await bench.idle(1, events=LOGGED_ONE_CYCLE, drop=1, drop_log=1)
     await bench.idle(1)
     await bench.idle(1, events=LATE_INPUT)
     await bench.idle(2)
-    assert [words[0] & 0xF for words in model.log] == list(range(1, 8))
+    assert [words[0] & 0xF for words in model.log] == list(range(1, 9))
     result = await bench.read(P["SLV_REG_EVLOG_STATUS"])
-    assert result[1] == 7
+    assert result[1] == 8
     await pop_all(bench)
     result = await bench.read(EVLOG_DATA[3])
     assert result[1] == 0
@@ -688,6 +802,37 @@ async def host_event_log_rules(dut):
     await bench.read(P["SLV_REG_EVLOG_STATUS"])
     await pop_all(bench)
 
+    # room for one: SYM_SEQ is kept and STATS_DROPPED, the last in kind order, is lost
+    lost_before = model.counters[P["SLV_CNT_EVLOG_LOST"]]
+    for _ in range(2):
+        await bench.idle(1, events=LOGGED_ONE_CYCLE)
+    await bench.idle(1, events=event_bits("LATE_OUTPUT", "SLOT_SKIPPED", "LATE_CHAN"))
+    await bench.idle(3)
+    assert len(model.log) == 15
+    await bench.idle(1, events=event_bits("SYM_SEQ"), drop=2, drop_log=1)
+    await bench.idle(3)
+    assert len(model.log) == 16 and model.log[-1][0] & 0xF == P["SLV_LOG_SYM_SEQ"]
+    assert model.counters[P["SLV_CNT_EVLOG_LOST"]] == lost_before + 1
+    await bench.read(P["SLV_REG_CNT_BASE"] + 4 * P["SLV_CNT_EVLOG_LOST"])
+
+    # all eight kinds at a full log are lost at one edge, which needs the 4-bit lost count
+    await bench.idle(1, events=LOGGED_ONE_CYCLE, drop=1, drop_log=1)
+    await bench.idle(1)
+    await bench.idle(1, events=LATE_INPUT)
+    await bench.idle(2)
+    assert model.counters[P["SLV_CNT_EVLOG_LOST"]] == lost_before + 9
+    await bench.read(P["SLV_REG_CNT_BASE"] + 4 * P["SLV_CNT_EVLOG_LOST"])
+
+    # a read of a full log in the cycle that all eight arrive keeps LATE_INPUT only
+    await bench.idle(1, events=LOGGED_ONE_CYCLE, drop=3, drop_log=1)
+    await bench.read(EVLOG_DATA[3], setup_events=0, events=LATE_INPUT)
+    assert len(model.log) == 16 and model.log[-1][0] & 0xF == P["SLV_LOG_LATE_INPUT"]
+    assert model.counters[P["SLV_CNT_EVLOG_LOST"]] == lost_before + 16
+    await bench.read(P["SLV_REG_CNT_BASE"] + 4 * P["SLV_CNT_EVLOG_LOST"])
+    await bench.read(P["SLV_REG_EVLOG_STATUS"])
+    await bench.write(P["SLV_REG_EVLOG_STATUS"], 1 << P["SLV_ELS_LOST"], strb=0x2)
+    await pop_all(bench)
+
     # one record, removed in the cycle that the next one arrives, which is then the oldest
     await bench.idle(1, events=event_bits("EARLY_END"))
     await bench.idle(2)
@@ -707,11 +852,12 @@ async def host_event_log_rules(dut):
     rng = random.Random(SEED_HOST_EVLOG)
     for _ in range(1500):
         events = rng.getrandbits(P["SLV_EV_NUM"]) if rng.random() < 0.3 else 0
+        drops = random_drops(rng, 0.3)
         if rng.random() < 0.5:
             await bench.read(rng.choice(EVLOG_DATA + [EVLOG_DATA[3]] * 3 + [P["SLV_REG_EVLOG_STATUS"]]),
-                             events=events, setup_events=events)
+                             events=events, setup_events=events, **drops)
         else:
-            await bench.idle(1, events=events)
+            await bench.idle(1, events=events, **drops)
     assert model.counters[P["SLV_CNT_EVLOG_LOST"]] > 4
     await pop_all(bench)
 
@@ -733,10 +879,10 @@ async def host_registered_decode(dut):
         data = rng.randrange(20) if addr == P["SLV_REG_ALLOC_COUNT"] else rng.getrandbits(32)
         access = (write, addr, data, 0xF if rng.random() < 0.7 else rng.randrange(16))
         events = rng.getrandbits(P["SLV_EV_NUM"]) if rng.random() < 0.2 else 0
-        await bench.step("setup", access, events=events)
+        await bench.step("setup", access, events=events, **random_drops(rng, 0.1))
         for _ in range(rng.choice((0, 0, 0, 1, 3))):
             await bench.step("access", access, port_en=0)
-        await bench.step("access", access, events=events)
+        await bench.step("access", access, events=events, **random_drops(rng, 0.1))
         # the same address read straight after, with no idle cycle
         if rng.random() < 0.3:
             await bench.read(addr)
@@ -771,6 +917,19 @@ def test_header_matches_include():
             assert value == ((1 << widths[field]) - 1) << regs[shift_name], name
             checked += 1
     assert checked == len(widths)
+
+
+def test_model_dropped_counter_holds():
+    """The model holds STATS_DROPPED at all ones and wraps the other counters, as the register map gives."""
+    model = HostModel()
+    model.counters[P["SLV_CNT_STATS_DROPPED"]] = MASK32 - 1
+    model.counters[P["SLV_CNT_STATS_OVERRUN"]] = MASK32
+    model.cycle(drop=DROP_MAX, overrun=1)
+    assert model.counters[P["SLV_CNT_STATS_DROPPED"]] == MASK32
+    assert model.counters[P["SLV_CNT_STATS_OVERRUN"]] == 0
+    model.cycle(drop=1)
+    assert model.counters[P["SLV_CNT_STATS_DROPPED"]] == MASK32
+    assert model.irq_status == DROPPED_IRQ
 
 
 def test_host():

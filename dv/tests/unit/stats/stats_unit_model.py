@@ -12,6 +12,8 @@ FORM_WAIT = 288
 FORM_CYCLES = 2048
 VAL_SAT = (31 << 16) | 0xFFFF
 WORDS = 16
+LEVELS = 8
+COLUMN_W = 3
 
 
 def q_norm(n, d):
@@ -67,10 +69,10 @@ def field(word, lsb, width):
 
 
 def pack_record(alloc, slot, perm, vmask, erase, nrec, rdiag, res, sig):
-    """Record word from its fields; perm lists the original layer of sorted positions 0 to 3."""
+    """Record word from its fields; perm lists the original real column of sorted real positions 0 to 7."""
     word = alloc << STATS["SLV_ST_ALLOC_LSB"]
     word |= slot << STATS["SLV_ST_SLOT_LSB"]
-    word |= sum(layer << (2 * p) for p, layer in enumerate(perm)) << STATS["SLV_ST_PERM_LSB"]
+    word |= sum(column << (COLUMN_W * j) for j, column in enumerate(perm)) << STATS["SLV_ST_PERM_LSB"]
     word |= vmask << STATS["SLV_ST_VMASK_LSB"]
     word |= erase << STATS["SLV_ST_ERASE_LSB"]
     word |= nrec << STATS["SLV_ST_NREC_LSB"]
@@ -85,11 +87,11 @@ def unpack_record(word):
     def signed16(v):
         return v - (1 << 16) if v >> 15 else v
 
-    perm_bits = field(word, STATS["SLV_ST_PERM_LSB"], 8)
+    perm_bits = field(word, STATS["SLV_ST_PERM_LSB"], STATS["SLV_PERM_W"])
     return {
         "alloc": field(word, STATS["SLV_ST_ALLOC_LSB"], 4),
         "slot": field(word, STATS["SLV_ST_SLOT_LSB"], 8),
-        "perm": [(perm_bits >> (2 * p)) & 3 for p in range(4)],
+        "perm": [(perm_bits >> (COLUMN_W * j)) & ((1 << COLUMN_W) - 1) for j in range(LEVELS)],
         "vmask": field(word, STATS["SLV_ST_VMASK_LSB"], 4),
         "erase": field(word, STATS["SLV_ST_ERASE_LSB"], 1),
         "nrec": field(word, STATS["SLV_ST_NREC_LSB"], 22),
@@ -137,6 +139,8 @@ class StatsModel:
         self.front = {"words": [0] * (ALLOCS * WORDS), "seq": 0, "slot": 0}
         self.wait_page = None
         self.pages = []
+        self.drop = {"drop": 0, "drop_log": False, "drop_alloc": 0, "drop_slot": 0}
+        self.last_drop_slot = None
 
     def takes(self, rec):
         st = self.sets[rec["slot"] & 1]
@@ -167,8 +171,17 @@ class StatsModel:
     def step(self, records, commit, ack):
         """records: list of (lane, record dict); commit: None or (slot, table); ack: bool."""
         out = {"ready": self.ready, "waiting": self.waiting, "seq": self.front["seq"], "slot": self.front["slot"]}
+        out.update(self.drop)
 
-        taken = [(lane, rec) for lane, rec in sorted(records, key=lambda item: item[0]) if self.takes(rec)]
+        by_lane = sorted(records, key=lambda item: item[0])
+        taken = [(lane, rec) for lane, rec in by_lane if self.takes(rec)]
+        dropped = [rec for lane, rec in by_lane if not self.takes(rec)]
+
+        # drops are reported in the next cycle, the lowest lane's slot logged when it is new
+        self.drop = {"drop": len(dropped), "drop_log": False, "drop_alloc": 0, "drop_slot": 0}
+        if dropped and dropped[0]["slot"] != self.last_drop_slot:
+            self.last_drop_slot = dropped[0]["slot"]
+            self.drop.update(drop_log=True, drop_alloc=dropped[0]["alloc"], drop_slot=dropped[0]["slot"])
         form_done = self.form_busy and self.form_cnt == FORM_CYCLES - 1
 
         # release first, then the new page
@@ -215,11 +228,12 @@ class StatsModel:
                 continue
             st.tiles[a] += 1
             st.nrec[a] = rec["nrec"]
-            for p in range(4):
-                entry = st.acc[a][rec["perm"][p]]
-                entry[0] += rec["rdiag"][2 * p] ** 2 + rec["rdiag"][2 * p + 1] ** 2
-                entry[1] += rec["res"][2 * p] + rec["res"][2 * p + 1]
-                entry[2] += rec["sig"][2 * p] + rec["sig"][2 * p + 1]
+            # a layer's two real columns may sit at any two levels
+            for j in range(LEVELS):
+                entry = st.acc[a][rec["perm"][j] // 2]
+                entry[0] += rec["rdiag"][j] ** 2
+                entry[1] += rec["res"][j]
+                entry[2] += rec["sig"][j]
 
         # commit
         cm_form = cm_skip = False

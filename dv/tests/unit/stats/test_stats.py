@@ -13,6 +13,8 @@ SEED_STATS_FORWARD = 5401
 SEED_STATS_SLOTS = 5402
 SEED_STATS_RELEASE = 5403
 SEED_STATS_RESET = 5404
+SEED_STATS_REAL_PERM = 5405
+SEED_STATS_DROPPED = 5406
 
 RTL_DIR = slv_runner.RTL
 STATS_SOURCES = ("stats/slv_stats.v", "stats/slv_stats_acc.v", "stats/slv_stats_div.v", "stats/slv_stats_form.v",
@@ -23,8 +25,15 @@ C = sm.STATS
 REC_W = C["SLV_ST_REC_W"]
 AE_W = C["SLV_AE_W"]
 PUBLISH_AFTER = sm.FORM_WAIT + sm.FORM_CYCLES
-IDENTITY = (0, 1, 2, 3)
-REVERSED = (3, 2, 1, 0)
+
+
+def paired(order):
+    """Real columns at each sorted real position for a layer order that keeps every layer's I and Q together."""
+    return tuple(2 * layer + part for layer in order for part in (0, 1))
+
+
+IDENTITY = paired((0, 1, 2, 3))
+REVERSED = paired((3, 2, 1, 0))
 
 
 def nrec_code(mant, exp):
@@ -107,6 +116,8 @@ async def run(dut, sched, rng, cycles, stats=None):
     stats = stats if stats is not None else {}
     stats.setdefault("publish", [])
     stats.setdefault("overrun", [])
+    stats.setdefault("drops", [])
+    stats.setdefault("drop_reports", [])
     reset_left = 0
     for t in range(cycles):
         await RisingEdge(dut.clk)
@@ -153,7 +164,10 @@ async def run(dut, sched, rng, cycles, stats=None):
         want = model.step(records, None if commit is None else (commit[0], commit[2]), ack)
         got = {"ready": int(dut.st_ready.value), "waiting": int(dut.st_waiting.value),
                "seq": int(dut.st_seq.value), "slot": int(dut.st_front_slot.value),
-               "publish": int(dut.st_ev_publish.value), "overrun": int(dut.st_ev_overrun.value)}
+               "publish": int(dut.st_ev_publish.value), "overrun": int(dut.st_ev_overrun.value),
+               "drop": int(dut.st_ev_drop.value), "drop_log": int(dut.st_ev_drop_log.value)}
+        if want["drop_log"]:
+            got.update(drop_alloc=int(dut.st_ev_drop_alloc.value), drop_slot=int(dut.st_ev_drop_slot.value))
         for key, value in got.items():
             assert value == int(want[key]), f"cycle {t}: {key} {value} != {int(want[key])}"
         got_word = int(dut.st_rd_data.value)
@@ -163,6 +177,10 @@ async def run(dut, sched, rng, cycles, stats=None):
             stats["publish"].append(t)
         if want["overrun"]:
             stats["overrun"].append(t)
+        if want["drop"]:
+            stats["drops"].append((t, want["drop"]))
+        if want["drop_log"]:
+            stats["drop_reports"].append((t, want["drop_alloc"], want["drop_slot"]))
     stats["pages"] = model.pages
     return model
 
@@ -199,14 +217,15 @@ async def stats_forwarding_layers_erased(dut):
     nrec = nrec_code(0xB000, 3)
     # one allocation from all three lanes in one cycle and in consecutive cycles, full-scale values;
     # the permutations put one layer 1, 2 and 3 update slots apart, which the macro read cannot see
-    bursts = [(IDENTITY, (3, 0, 1, 2), (2, 3, 0, 1)), (IDENTITY, (1, 2, 3, 0), REVERSED),
-              (REVERSED, REVERSED, REVERSED), ((0, 2, 1, 3), (3, 1, 0, 2), (2, 0, 3, 1))]
+    bursts = [(IDENTITY, paired((3, 0, 1, 2)), paired((2, 3, 0, 1))), (IDENTITY, paired((1, 2, 3, 0)), REVERSED),
+              (REVERSED, REVERSED, REVERSED), (paired((0, 2, 1, 3)), paired((3, 1, 0, 2)), paired((2, 0, 3, 1)))]
     for n, base in enumerate((20, 40, 60, 80)):
         for lane in range(3):
             cycle = base if n % 2 == 0 else base + lane
             sched.record(cycle, lane, make_record(rng, 0, slot, 4, bursts[n][lane], nrec=nrec, full_scale=True))
     # two layers (inactive positions keep their own index), erased tiles, an invalid entry with tiles
-    spaced_records(sched, rng, 100, 400, slot, [(1, 2, (1, 0, 2, 3)), (3, 4, (2, 0, 3, 1)), (5, 3, (0, 2, 1, 3))])
+    spaced_records(sched, rng, 100, 400, slot,
+                   [(1, 2, paired((1, 0, 2, 3))), (3, 4, paired((2, 0, 3, 1))), (5, 3, paired((0, 2, 1, 3)))])
     for cycle in range(410, 500, 30):
         sched.record(cycle, 1, make_record(rng, 3, slot, 4, IDENTITY, erase=1))
         sched.record(cycle, 2, make_record(rng, 4, slot, 1, IDENTITY, erase=1))
@@ -216,8 +235,8 @@ async def stats_forwarding_layers_erased(dut):
     sched.commit(commit, slot, table_word, table)
     # drain: own slot taken, the other parity taken, the same parity of another slot dropped
     sched.record(commit, 0, make_record(rng, 0, slot, 4, REVERSED, nrec=nrec))
-    sched.record(commit + 256, 0, make_record(rng, 1, slot, 2, (1, 0, 2, 3)))
-    sched.record(commit + 257, 1, make_record(rng, 1, slot, 2, (1, 0, 2, 3)))
+    sched.record(commit + 256, 0, make_record(rng, 1, slot, 2, paired((1, 0, 2, 3))))
+    sched.record(commit + 257, 1, make_record(rng, 1, slot, 2, paired((1, 0, 2, 3))))
     sched.record(commit + 100, 2, make_record(rng, 0, slot + 2, 4, IDENTITY))
     sched.record(commit + 120, 2, make_record(rng, 0, slot + 1, 4, IDENTITY))
     sched.acks.add(commit + PUBLISH_AFTER + 40)
@@ -232,6 +251,8 @@ async def stats_forwarding_layers_erased(dut):
     assert all(page["words"][1 * 16 + 4 + k] == 0 for k in range(2)) and all(
         page["words"][1 * 16 + 8 + k] == 0 for k in range(2)), "layers above the count read zero"
     assert nonzero_figures(page, 0, 4) and nonzero_figures(page, 1, 2)
+    assert stats["drops"] == [(commit + 101, 1), (commit + 258, 1)]
+    assert stats["drop_reports"] == [(commit + 101, 0, slot + 2), (commit + 258, 1, slot)]
 
 
 @cocotb.test()
@@ -240,7 +261,7 @@ async def stats_two_slots_overrun(dut):
     rng = np.random.default_rng(SEED_STATS_SLOTS)
     await start(dut)
     sched = Schedule()
-    allocs = [(0, 4, REVERSED), (2, 3, (2, 0, 1, 3)), (7, 1, IDENTITY)]
+    allocs = [(0, 4, REVERSED), (2, 3, paired((2, 0, 1, 3))), (7, 1, IDENTITY)]
     entries = {0: (0x0A0A, 4), 2: (0x0B0B, 3), 7: (0x0C0C, 1)}
     spaced_records(sched, rng, 20, 300, 10, allocs, nrec=nrec_code(0x9000, -2))
     spaced_records(sched, rng, 310, 900, 11, allocs, nrec=nrec_code(0xF000, 5))
@@ -281,7 +302,7 @@ async def stats_release_at_formation(dut):
     rng = np.random.default_rng(SEED_STATS_RELEASE)
     await start(dut)
     sched = Schedule()
-    allocs = [(1, 4, (1, 3, 0, 2)), (6, 2, (1, 0, 2, 3))]
+    allocs = [(1, 4, paired((1, 3, 0, 2))), (6, 2, paired((1, 0, 2, 3)))]
     table_word, table = make_table(rng, {1: (0x1111, 4), 6: (0x6666, 2)})
     commits = []
     cycle = 20
@@ -306,7 +327,7 @@ async def stats_reset_partial(dut):
     rng = np.random.default_rng(SEED_STATS_RESET)
     await start(dut)
     sched = Schedule()
-    allocs = [(0, 4, IDENTITY), (3, 2, (1, 0, 2, 3))]
+    allocs = [(0, 4, IDENTITY), (3, 2, paired((1, 0, 2, 3)))]
     table_word, table = make_table(rng, {0: (0xAAAA, 4), 3: (0xBBBB, 2)})
     spaced_records(sched, rng, 20, 300, 2, allocs, spacing=48)
     spaced_records(sched, rng, 44, 300, 3, allocs, spacing=48)
@@ -319,6 +340,93 @@ async def stats_reset_partial(dut):
     await run(dut, sched, rng, 1010 + PUBLISH_AFTER + 30, stats)
     assert stats["publish"] == [1010 + PUBLISH_AFTER], stats["publish"]
     assert stats["pages"][-1]["seq"] == 1
+
+
+@cocotb.test()
+async def stats_dropped_records(dut):
+    """Drops from several lanes in one cycle, a slot reported once, erased drops, the ignored slot, reset."""
+    rng = np.random.default_rng(SEED_STATS_DROPPED)
+    await start(dut)
+    sched = Schedule()
+    table_word, table = make_table(rng, {0: (0x0200, 4), 1: (0x0201, 2)})
+    spaced_records(sched, rng, 20, 200, 2, [(0, 4, IDENTITY), (1, 2, IDENTITY)])
+    commit = 300
+    sched.commit(commit, 2, table_word, table)
+
+    # set 0 drains slot 2, so slots 4 and 6 are dropped; lane 0's slot 3 goes to set 1
+    for lane in range(3):
+        sched.record(350, lane, make_record(rng, 1 + lane, 4))
+    sched.record(380, 0, make_record(rng, 0, 3))
+    sched.record(380, 1, make_record(rng, 5, 6, erase=1))
+    sched.record(380, 2, make_record(rng, 6, 6))
+    # closed: slot 6 again is counted but not reported, slot 4 is reported again
+    sched.record(700, 2, make_record(rng, 7, 6))
+    sched.record(720, 1, make_record(rng, 8, 4))
+    # slot 4 commits while set 0 is closed, so after the page set 0 ignores it
+    sched.commit(900, 4, table_word, table)
+    reopen = commit + PUBLISH_AFTER + 1
+    sched.record(reopen + 60, 0, make_record(rng, 9, 4))
+    sched.record(reopen + 70, 0, make_record(rng, 0, 8))
+    # after reset slot 4 is reported again
+    sched.resets[reopen + 160] = 3
+    sched.commit(reopen + 210, 10, table_word, table)
+    sched.record(reopen + 260, 1, make_record(rng, 10, 4))
+    stats = {}
+    await run(dut, sched, rng, reopen + 300, stats)
+
+    assert stats["drops"] == [(351, 3), (381, 2), (701, 1), (721, 1), (reopen + 61, 1), (reopen + 261, 1)]
+    assert stats["drop_reports"] == [(351, 1, 4), (381, 5, 6), (721, 8, 4), (reopen + 261, 10, 4)]
+
+
+def layer_r2(sched, alloc, columns_of_layer):
+    """R2 sums of one allocation's scheduled records per layer, with the layer's rows chosen by columns_of_layer."""
+    sums = [0] * sm.LAYERS
+    for lanes in sched.records.values():
+        for word in lanes.values():
+            rec = sm.unpack_record(word)
+            if rec["alloc"] != alloc or rec["erase"]:
+                continue
+            for j in range(sm.LEVELS):
+                sums[columns_of_layer(rec["perm"], j)] += rec["rdiag"][j] ** 2
+    return sums
+
+
+@cocotb.test()
+async def stats_real_permutations(dut):
+    """Real-column permutations that split a layer's I and Q over any two levels, back to back at full scale."""
+    rng = np.random.default_rng(SEED_STATS_REAL_PERM)
+    await start(dut)
+    sched = Schedule()
+    slot = 6
+    nrec = nrec_code(0xA000, 1)
+    split = (3, 0, 6, 1, 2, 7, 4, 5)
+    bursts = [(split, (7, 6, 5, 4, 3, 2, 1, 0), (1, 3, 5, 7, 0, 2, 4, 6)),
+              ((0, 7, 1, 6, 2, 5, 3, 4), split, (6, 4, 2, 0, 7, 5, 3, 1)),
+              (split, split, split)]
+    for n, base in enumerate((20, 40, 60)):
+        for lane in range(3):
+            cycle = base if n % 2 == 0 else base + lane
+            sched.record(cycle, lane, make_record(rng, 0, slot, 4, bursts[n][lane], nrec=nrec, full_scale=True))
+
+    # fewer layers: the active columns are permuted among the active positions only
+    spaced_records(sched, rng, 100, 300, slot,
+                   [(1, 3, (5, 2, 0, 3, 1, 4, 6, 7)), (2, 1, (1, 0, 2, 3, 4, 5, 6, 7)),
+                    (3, 2, (3, 0, 2, 1, 4, 5, 6, 7)), (1, 3, (1, 4, 3, 0, 5, 2, 6, 7))], nrec=nrec)
+    table_word, table = make_table(rng, {0: (0x0600, 4), 1: (0x0601, 3), 2: (0x0602, 1), 3: (0x0603, 2)})
+    commit = 400
+    sched.commit(commit, slot, table_word, table)
+    stats = {}
+    await run(dut, sched, rng, commit + PUBLISH_AFTER + 20, stats)
+
+    assert stats["publish"] == [commit + PUBLISH_AFTER], stats["publish"]
+    page = stats["pages"][0]
+    assert page["words"][1] & 0xFFFF == 9
+    for alloc, layers in ((0, 4), (1, 3), (2, 1), (3, 2)):
+        assert nonzero_figures(page, alloc, layers), f"allocation {alloc} lacks a figure"
+    # a unit that took a layer's two rows from one position pair would publish other sums here
+    by_column = layer_r2(sched, 0, lambda perm, j: perm[j] // 2)
+    by_pair = layer_r2(sched, 0, lambda perm, j: perm[j - j % 2] // 2)
+    assert by_column != by_pair, "the permutations do not tell real columns from layer pairs"
 
 
 def test_stats():

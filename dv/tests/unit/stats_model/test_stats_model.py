@@ -40,7 +40,7 @@ class _Table:
         self.entries = entries
 
 
-def record(alloc, slot, cycle, rdiag=1, res=0, sig=1, erase=False, perm=(0, 1, 2, 3), nrec=None, layers=4):
+def record(alloc, slot, cycle, rdiag=1, res=0, sig=1, erase=False, perm=tuple(range(8)), nrec=None, layers=4):
     nrec = nrec_model.nrec_word(4096) if nrec is None else nrec
     rec = stats.Record(alloc, slot, list(perm), 0xF, erase, nrec)
     rec.rdiag = [rdiag if i < 2 * layers else 0 for i in range(8)]
@@ -140,10 +140,12 @@ def test_evm_against_numpy(mod, nvar):
         rec = stats.tile_record(h, y, layers, mod, 0xF, 0)
         r, z, perm = qr_model.qr_tile(h, y, layers, mod)
         order = stats.float_order(h, layers)
-        assert order == perm[:layers]
+        assert order == [perm[2 * p] // 2 for p in range(layers)]
         for vector in range(4):
             path = stats.best_path(kbest_model.kbest_vector(r, z[vector], layers, mod))
-            detected = {perm[p]: path[2 * p] + 1j * path[2 * p + 1] for p in range(layers)}
+            detected = dict.fromkeys(range(layers), 0j)
+            for level in range(2 * layers):
+                detected[perm[level] // 2] += path[level] * (1j if perm[level] % 2 else 1)
             residual, signal = stats.float_energies(h, y[vector], detected, layers, mod)
             budget_res, budget_sig = stats.quantization_budget(detected, order)
             res += residual
@@ -151,15 +153,40 @@ def test_evm_against_numpy(mod, nvar):
             for layer in range(layers):
                 res_budget[layer] += budget_res[layer]
                 sig_budget[layer] += budget_sig[layer]
-        for position in range(layers):
-            fixed_res[perm[position]] += rec.res[2 * position] + rec.res[2 * position + 1]
-            fixed_sig[perm[position]] += rec.sig[2 * position] + rec.sig[2 * position + 1]
+        for level in range(2 * layers):
+            fixed_res[perm[level] // 2] += rec.res[level]
+            fixed_sig[perm[level] // 2] += rec.sig[level]
     for layer in range(layers):
         value = stats.decode(stats.evm_word(int(fixed_res[layer]), int(fixed_sig[layer])))
         low, high = stats.evm_bounds(res[layer], sig[layer], res_budget[layer], sig_budget[layer])
         print(f"layer {layer}: model {value:.3g}, numpy {res[layer] / sig[layer]:.3g}, bounds {low:.3g} to "
               f"{high:.3g}")
         assert low <= value <= high
+
+
+def test_real_columns_at_any_levels():
+    """Each layer's figures come from the two levels that hold its real columns, wherever they sit."""
+    perm = (3, 0, 6, 1, 2, 7, 4, 5)
+    rdiag = [96, 128, 32, 160, 64, 224, 192, 256]
+    res = [11, 13, 17, 19, 23, 29, 31, 37]
+    sig = [1000, 2000, 3000, 4000, 5000, 6000, 7000, 8000]
+    model = stats.StatsModel()
+    rec = record(1, 2, 300, perm=perm)
+    rec.rdiag, rec.res, rec.sig = rdiag, res, sig
+    model.add_record(rec)
+    model.commit(1000, _Table(2, [None, Allocation(0x21, 0, 1, layers=4)]))
+    model.run(commit_cycles=[1000])
+    words = model.published[0].words
+    for layer in range(4):
+        levels = [perm.index(2 * layer), perm.index(2 * layer + 1)]
+        r2 = sum(rdiag[level] ** 2 for level in levels)
+        sinr = stats.decode(words[16 + stats.SINR_WORD + layer])
+        evm = stats.decode(words[16 + stats.EVM_WORD + layer])
+        # unit noise variance, so the SINR is the mean r^2 of the two levels in sample units
+        assert sinr == pytest.approx(r2 / 2 / (1 << 14), rel=2.0 ** -14), (layer, levels)
+        assert evm == pytest.approx(sum(res[level] for level in levels) / sum(sig[level] for level in levels),
+                                    rel=2.0 ** -14), (layer, levels)
+    assert levels == [2, 5], "layer 3's columns were meant to sit at levels 2 and 5"
 
 
 def test_publication_moments_and_pages():
@@ -173,7 +200,7 @@ def test_publication_moments_and_pages():
 
     # the next slot's table commits closely behind, so its page is formed after the first
     table5 = _Table(5, [Allocation(0x55, 0, 1, layers=1)])
-    model.add_record(record(0, 5, 1500, rdiag=64, layers=1, perm=(0, 1, 2, 3)))
+    model.add_record(record(0, 5, 1500, rdiag=64, layers=1))
     model.commit(1100, table5)
     first = commit + PUBLISH_DELAY
     second = first + 1 + stats.FORM_CYCLES
