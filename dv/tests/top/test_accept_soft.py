@@ -28,7 +28,8 @@ SNR_DB = {
 REFERENCE = {spec.SLV_MOD_QAM16: "ml", spec.SLV_MOD_QAM64: "kbest", spec.SLV_MOD_QAM256: "kbest"}
 
 
-async def run_accuracy(dut, mod, seed):
+async def detect_allocations(dut, mod, seed, slots):
+    """One allocation per SNR of the modulation in symbol 0 of each slot, every tile's llrs checked for framing."""
     env, monitor = bench.new_env(dut)
     await bench.start(env, monitor)
     rng = np.random.default_rng(seed)
@@ -37,7 +38,7 @@ async def run_accuracy(dut, mod, seed):
     nvars = [bench.CHANNEL_GAIN ** 2 * 10 ** (-snr / 10) for snr in snrs]
 
     tiles = []
-    for slot in range(SLOTS):
+    for slot in range(slots):
         traffic = bench.SlotTraffic(slot, allocs, nvars, rng)
         y, symbol_tiles = traffic.symbol(0)
         tiles += symbol_tiles
@@ -52,7 +53,11 @@ async def run_accuracy(dut, mod, seed):
     if extra:
         errors.append(f"{extra} LLR beats beyond the expected tiles")
     bench.fail_on(errors, monitor, env)
+    return tiles, snrs
 
+
+async def run_accuracy(dut, mod, seed):
+    tiles, snrs = await detect_allocations(dut, mod, seed, SLOTS)
     reference = bench.reference_llrs(tiles, REFERENCE[mod])
     same_list = bench.reference_llrs(tiles, "kbest", k=spec.SLV_K)
     name = {1: "16qam", 2: "64qam", 3: "256qam"}[mod]
