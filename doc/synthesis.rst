@@ -108,12 +108,12 @@ in the output unit.
      - Slack before repair (ps)
      - Period for speed (ps)
    * - ``slv_host``
-     - 15,235
-     - 4,475
-     - 2,577
-     - +11
-     - -322
-     - 1,480
+     - 22,512
+     - 6,672
+     - 3,654
+     - +17
+     - -208
+     - not run
    * - ``slv_timing``
      - 2,614
      - 942
@@ -150,26 +150,26 @@ in the output unit.
      - -506
      - 1,774
    * - ``slv_kbest``
-     - 395,589
-     - 103,919
-     - 58,569
-     - +11
-     - -511
-     - 1,277
+     - 429,524
+     - 115,821
+     - 64,118
+     - +0
+     - -498
+     - not run
    * - ``slv_soft``
-     - 56,668
-     - 6,954
-     - 7,255
-     - +5
-     - -353
-     - 1,183
+     - 62,744
+     - 7,022
+     - 7,852
+     - +7
+     - -275
+     - not run
    * - ``slv_lane``
-     - 579,095
-     - 114,474
-     - 79,854
+     - 718,674
+     - 134,450
+     - 98,963
      - +3
-     - -594
-     - 1,906
+     - -530
+     - not run
    * - ``slv_output``
      - 31,589
      - 8,206
@@ -185,8 +185,14 @@ in the output unit.
      - -596
      - not run
 
-The ``slv_top`` row is from ``make synth`` at commit 62cef9c, the last change
-of the RTL. At commit eae4b94, the first with the detection order, it had
+The rows of ``slv_host``, ``slv_kbest``, ``slv_soft`` and ``slv_lane``, and
+the ``slv_stats`` figure of the layout table below, were measured at commit
+afcfb3b, with the counter-hypotheses of the last two levels and the count of
+dropped quality records (``make synth SYNTH_TOP=<unit>``). Their speed builds
+were not run. The ``slv_kbest`` figure of +0 ps is 0.09 ps, on a path from the
+level-2 sorter tag into the first stage of a completion. The other rows,
+``slv_top`` included, were not synthesized again after that change. The
+``slv_top`` row is from ``make synth`` at commit 62cef9c. At commit eae4b94, the first with the detection order, it had
 2,291,693 cells and +64 ps, and before the detection order, at commit bae3609,
 2,056,684 cells and +39 ps.
 
@@ -198,9 +204,9 @@ of the RTL. At commit eae4b94, the first with the detection order, it had
      - End
      - Depth
    * - ``slv_host``
-     - ``s_apb_paddr[5]``
-     - ``s_apb_prdata[20]``
-     - 12
+     - ``host_word_q[5]``
+     - ``s_apb_prdata[24]``
+     - 15
    * - ``slv_timing``
      - ``ing_ts_sym[0]``
      - ``tm_ts[34]``
@@ -222,17 +228,17 @@ of the RTL. At commit eae4b94, the first with the detection order, it had
      - ``qr_re_q[573]``
      - 53
    * - ``slv_kbest``
-     - ``kb_tl_q[51][3]``
-     - ``g_compl[4].u_compl.cp_ovf_s1[9]``
-     - 34
+     - ``g_level[2].u_level.g_bank[0].u_sort.ps_tag_q[0][2]``
+     - ``g_compl[1].u_compl.cp_ovf_s1[11]``
+     - 35
    * - ``slv_soft``
-     - ``u_llr.soft_gain_s1[9]``
-     - ``u_llr.soft_pp_hi_s2[927]``
-     - 41
+     - ``kb_cand_path[95]``
+     - ``soft_acc0_q[644]``
+     - 30
    * - ``slv_lane``
-     - ``u_qr.qr_ctrl_q[8]``
-     - ``u_qr.qr_re_q[349]``
-     - 44
+     - ``u_qr.qr_ctrl_q[15]``
+     - ``u_qr.qr_im_q[699]``
+     - 46
    * - ``slv_output``
      - ``g_lane[1].u_lane.out_lane_rd_ptr_q[0]``
      - ``g_lane[1].u_lane.out_lane_slot_q[0][213]``
@@ -370,7 +376,7 @@ the limit, so it is laid out whole.
      - Laid out as
      - Deepest paths held
    * - ``slv_lane``
-     - 579,095
+     - 718,674
      - ``slv_kbest_root``, ``slv_ped_sort``, ``slv_kbest_compl``,
        ``slv_lane_quality``, ``slv_soft_gain``
      - PED and residual multiply-add of the first-child stage, the
@@ -378,7 +384,7 @@ the limit, so it is laid out whole.
        sorter, the completion residual, the signal squares of the quality
        estimate, the gain mantissa
    * - ``slv_stats``
-     - 57,292
+     - 55,536
      - ``slv_stats_acc``, ``slv_stats_form``, ``slv_stats_page``
      - lane select and energy sums ahead of the register-file macros, the
        SINR and EVM dividers, the host read path

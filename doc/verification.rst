@@ -255,12 +255,22 @@ build name, for instance a snapshot of one commit.
      - reset during a symbol with records in the log, a read of EVLOG_DATA3
        completing on the ready edge, the event registers back to their reset
        values, the log filled again afterwards
+   * - ``counter_hypotheses_last_levels``
+     - one slot with four-layer allocations of QPSK, 16-QAM, 64-QAM and
+       256-QAM at SNRs where the quadrature bits of the last level often lack
+       a survivor with the other bit value. Every LLR equals the lane model's
+       bit for bit, and the share of last-two-level LLRs at the port's clip
+       value is at most half of what the model gives without the column-1
+       alternatives (QPSK, which never lacks one on these channels, must not
+       clip more and must change at least one LLR)
    * - ``unit/stats_model/test_stats_model.py``
      - the statistics model alone: the quotient against exact fractions, the
        value format limits, the best-path window order, SINR and EVM against
        the NumPy figures on random channels of 1 to 4 layers and every
        modulation, publication cycles, waiting and replaced pages, a release
-       in a placement cycle, drain, closed and ignored sets, reset
+       in a placement cycle, drain, closed and ignored sets, reset, and a
+       real-column permutation (3, 0, 6, 1, 2, 7, 4, 5) whose layers take
+       their figures from the two levels that hold their columns
    * - ``stats_known_channels_sinr``
      - a diagonal channel whose SINR is 16, 4, 9 and 1, a coupled two-layer
        channel and a random three-layer one, each with its own noise
@@ -305,6 +315,21 @@ build name, for instance a snapshot of one commit.
        cycle after symbol 13 ends, slot 0's last records arrive in the drain
        while slot 1's first records go to the other set, and both pages hold
        their own slot's figures
+   * - ``stats_dropped_records``
+     - slot 2 detected while set 0 drains and is closed after slot 0's
+       commit, and committed while slot 0's page is formed. Counter STATS_DROPPED
+       equals the records that the statistics model drops, which are exactly
+       slot 2's tiles. IRQ_STATUS bit STATS_DROPPED is set while masked with
+       ``irq`` low, ``irq`` rises once the bit is enabled and falls when it is
+       cleared. The event log holds one STATS_DROPPED record with the
+       allocation, slot 2 and the stamp of the first drop. No page is formed
+       for slot 2, and slot 0's page keeps its tiles
+   * - ``stats_commits_far_apart``
+     - the same slots with slot 2 started after slot 0's page is placed.
+       STATS_DROPPED reads 0, the status bit stays clear with the interrupt
+       enabled and no STATS_DROPPED record is logged. Slot 0's page is not
+       released, so slot 2's page is placed 2,336 cycles after its commit as
+       the waiting page. It is read after a release and counts its tiles
 
 Cover points
 ------------
@@ -451,9 +476,9 @@ they compare the log with the model built from their own handshakes.
 
 The statistics model cannot place the records of erased tiles issued after
 an early end of a symbol, so the statistics tests keep early ends away from
-allocated tiles. No top-level test covers a commit whose statistics set is
-still being formed (the unit test does), a clear of counter STATS_OVERRUN or
-the publication number passing 65,535.
+allocated tiles. No top-level test covers a clear of counter STATS_OVERRUN or
+STATS_DROPPED, the saturation of STATS_DROPPED, drops from several lanes in
+one cycle (the unit test does) or the publication number passing 65,535.
 
 The model takes the earliest possible commit, so tests keep channel packets
 away from the few cycles around a commit, where the model and the design may
@@ -505,6 +530,14 @@ the start-of-packet bit set in half of them. The fault loads the row hold
 register from such an idle cycle between rows 0 and 1. Its waiver was removed
 after the row was run alone, so rows 19 and 35 are the two waivers that
 ``run_mutants.py`` accepts.
+
+The counter-hypotheses of the last two levels and the count of dropped
+quality records moved the lines of rows 2, 3, 16, 17, 23, 24, 31, 33 and 34,
+and each row now names its new line with unchanged text. No row's line was
+removed. All 38 rows were then run with ``make mutants`` on five jobs: 36
+were killed and rows 19 and 35 survived as waived. The new lines of the
+K-best alternatives and of the drop count have no rows of their own, because
+no draw has been made since.
 
 Formal proofs
 -------------
@@ -706,11 +739,45 @@ finished build.
      - 6 s
      - 5 s
 
-The three parts of ``test-coverage`` take 91 minutes of processor time, so
-the stage takes about 48 minutes on 2 cores. On 8 cores it is bound by the
-top-level build followed by ``exact_latency_random_tiles`` (480 s), about 15
-minutes. ``make ci`` as a whole is then expected to take about 70 minutes on
-2 cores and about 25 minutes on 8. The 2-core figure is an estimate from the
-table and was not measured as a whole run. On 8 cores the run at commit
-dc6c835 (Results) took 1,298 seconds up to the mutants, which take about 400
-seconds more.
+The three parts of ``test-coverage`` take 91 minutes of processor time.
+On 8 cores the stage is bound by the top-level build followed by
+``exact_latency_random_tiles`` (480 s), about 15 minutes, and ``make ci``
+takes about 25 minutes. On 8 cores the run at commit dc6c835 (Results) took
+1,298 seconds up to the mutants, which take about 400 seconds more.
+
+``.ci/run`` was also run whole on two cores, from a clean clone of commit
+021f1a5 with an empty HOME and ``CI=true``, under ``taskset`` on two cores of
+the 8-core machine. Other jobs ran on the other six cores, and in the first
+17 minutes they could also be scheduled on the two cores of the run, so the
+figures are upper bounds for an idle 2-core machine. The run passed.
+
+.. list-table:: Stage times of ``.ci/run`` on two cores
+   :header-rows: 1
+
+   * - Stage
+     - Wall time
+   * - package installation and tool check
+     - 33 s
+   * - ``lint``
+     - 30 s
+   * - ``test-coverage`` (156 passed, 1 expected failure)
+     - 47 min 23 s
+   * - ``elab``
+     - 1 s
+   * - ``formal`` (6 of 6)
+     - 159 s
+   * - ``mutants`` (36 killed, 2 waived)
+     - 13 min 1 s
+   * - ``coverage``
+     - 4 s
+   * - whole run
+     - 64 min 11 s
+
+The longest tests on two cores were the two lane builds (``test_lane`` and
+``test_lane_quality``, 16 minutes each, running side by side) and
+``exact_latency_random_tiles`` (13 minutes). The top-level tests added
+since (the three LLR quality tests, the counter-hypothesis test and the two
+statistics drop tests) took about 6 minutes of test time together in a
+4-worker run on the loaded 8-core machine, so the 2-core run is expected to
+stay under 80 minutes of the 120 that CI allows. That figure was not
+measured.

@@ -50,16 +50,20 @@ Verilog-2005 with bound SystemVerilog checkers, for ASAP7 at 368.64 MHz.
 - Channel store in two banks of `fakeram7_256x256` macros with per-tile valid
   bits and an on-chip Newton-Raphson noise reciprocal.
 - Sorted CORDIC QR with the V-BLAST detection order computed from the minors
-  of the Gram matrix, K-best with PE-I, PE-II and a streaming PED sorter, completed discarded paths and last-level counter-hypotheses, max-log
-  LLRs with relaxed clipping.
+  of the Gram matrix, K-best with PE-I, PE-II and a streaming PED sorter,
+  completed discarded paths and a counter-hypothesis for every bit of the
+  last two real levels, max-log LLRs mapped per real column, with relaxed
+  clipping.
 - One fixed latency for every mode and channel, with credit-based issue so
   the lanes never stall.
 - Late-input and late-output checks counted in cycles from each symbol
   strobe, and a 16-record event log of late, framing, late-channel and
-  skipped-slot events stamped with the radio time of the cycle they arose in.
+  skipped-slot events and dropped quality records, stamped with the radio
+  time of the cycle they arose in.
 - Quality statistics: per-UE, per-layer post-detection SINR and EVM from
   every tile's R diagonal, noise reciprocal and best path, published once per
-  slot on a double-buffered register page.
+  slot on a double-buffered register page. Records that arrive while their
+  set is being formed are counted in STATS_DROPPED with an interrupt bit.
 
 The design is described in `doc/specification.rst` (with a chapter per unit),
 the ports and registers in `doc/interface.rst`, the review findings in
@@ -87,6 +91,8 @@ runs `make ci`: `lint`, the tests with coverage on (`test-coverage`), `elab`,
 | Four symbols, sink ready 80% of cycles | every deadline met, smallest margin 92 cycles | no deadline missed | `make test` (`test_accept_fullband.py`) |
 | 16-QAM sign agreement with exhaustive ML at 9, 12, 15 dB | 0.9935, 0.9980, 0.9994 | at least 0.99 | `make test` (`test_accept_soft.py`) |
 | Raw BER over reference, 16/64/256-QAM, three SNRs each | 1.06, 1.06, 1.16 / 1.10, 1.08, 0.99 / 1.05, 1.19, 1.70 | at most 1.25 | `make test` (`test_accept_soft.py`) |
+| LLR quality: LLRs at the clip value where the reference is below half of it, worst bit position over three SNRs | 2.22% (16-QAM), 2.33% (64-QAM), 3.48% (256-QAM) | at most 2% at every bit position | `make test` (`test_accept_llr_quality.py`) |
+| Last-two-level LLRs at the clip value with the column-1 alternatives, against the model without them | 0 against 6.2% (16-QAM), 0.3% against 16.7% (64-QAM), 8.1% against 19.5% (256-QAM) | at most half | `make test` (`test_top_counter.py`) |
 | One layer against py3gpp's demodulator | within 1.08 LSB | within quantization | `make test` (`test_accept_py3gpp.py`) |
 | Synthesis of `slv_top`, slow corner, 2.713 ns | 2,306,330 cells, +95 ps by the layout estimate | no negative slack | `make synth` |
 | Line and branch coverage of the RTL over the whole suite | 98.8% of lines, 99.2% of branches, all 63 cover points of `slv_cover_chk.sv` reached | at least 90% each, every point | `make test-coverage`, `make coverage` |
@@ -108,7 +114,7 @@ module holds its rotation path), and the units under 40,000 cells whole
 |---|---|
 | BER ratio 1.70 at 256-QAM and 28 dB against 1.25 (`test_accept_soft.py`, expected failure) | The V-BLAST detection order brought 16-QAM and 64-QAM within the target. The floating-point search with that order gives 1.45 at this point, and the fixed-point QR at eight CORDIC iterations adds the rest. A real-valued interleaved order (a pivoted Cholesky in place of the CORDIC QR that the requirements name) would reach 1.10 on the test's vectors, but is not built (QR engine chapter, detection order study) |
 | The netlist runs only the short top-level test (one PRB, about 500 cycles) | The netlist simulates at about 0.7 cycles per second in about 18 GB, so the full-symbol test (3,800 cycles) runs on the RTL only |
-| The quadrature bits of the last level (b1, b3, b5, b7 of 256-QAM) have no counter-hypothesis of their own | Only the in-phase bits of the last level get one. In 400 model vectors of 256-QAM, b1 was at the clip value in 214 |
-| Records of a slot whose statistics set is still being formed are dropped without a count | Reached only when two commits come closer than the drain and formation time (about 2,300 cycles) |
-| The CI time on a two-core machine is estimated (about 70 minutes), not measured | The stages were measured separately on a shared machine (`doc/verification.rst`, Continuous integration) |
-| The checkers load the shared arming module with an include rather than through the file lists | Not mended in this release. slang reads the list of checkers only with `--single-unit` because of it |
+| LLR quality: at the lowest SNR of each modulation too many LLRs sit at the clip value where the reference is below half of it. Pooled over the three SNRs the worst bit positions give 2.22% (16-QAM, b0), 2.33% (64-QAM, b2) and 3.48% (256-QAM, b5) against at most 2% (`test_accept_llr_quality.py`, expected failures) | Every bit of the last two real levels now has a counter-hypothesis, but bits of the higher levels take the clip value whenever none of the 10 survivors, the completed discarded paths and the alternatives flips them, which is common at low SNR with K=10 |
+| The QR engine uses 2-D Givens pairs on complex layers, not the multi-dimensional Givens and Householder steps over the eight real columns that the requirements and the detection order study call for | The real-valued plan (chapter Real-valued sorted QR plan) meets the 5% fixed-point rule with ten micro-steps and a correction step, but its resolve cycle misses 2.713 ns within the 52 cycles that the latency limit leaves, and its rotation arrays are estimated at 3.9 million cells per lane, so it is not built |
+| `make synth`, `make pnr` and `make gatesim` were not run on the whole design after the counter-hypothesis and dropped-record changes | The changed units and the lane were synthesized alone (`doc/synthesis.rst`). The figures above for the whole design are from the commits named there |
+| The CI time on a two-core machine was measured at 64 minutes before the tests of the counter-hypotheses and the LLR quality were added, and is expected under 80 minutes with them | `doc/verification.rst`, Continuous integration |
