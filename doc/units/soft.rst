@@ -346,3 +346,147 @@ appears exactly ``SLV_SOFT_LAT`` cycles after its window started.
        shift probed against the model's, because a zero gain hides the shift
        at the ports.
      - pass
+
+Counter-hypothesis study
+------------------------
+
+A bit takes the clip value when no candidate in the window carries its other
+value, and the LLR quality figure (Acceptance tests, section LLR quality)
+counts such bits where the reference LLR is small. The figure misses its
+bound of 2% per bit position at all three modulations.
+``dv/model/llr_quality_study.py`` adds candidate paths to the window of the
+bit-exact K-best and soft-output models and computes the figure again, with the traffic, LLR scaling and reference of
+``dv/tests/top/test_accept_llr_quality.py``, whose helpers it imports. The
+traffic is the test's own, one slot per modulation from the seeds
+``SEED_LLR_QUALITY_16QAM`` (4611), ``SEED_LLR_QUALITY_64QAM`` (4612) and
+``SEED_LLR_QUALITY_256QAM`` (4613), which gives 3,024 vectors and 12,096 LLRs
+per bit position and modulation.
+
+The options below add full-length paths to the design's window. Each added
+path takes part in the minima of every bit like a completed discarded path.
+Level 8 has at most 11 children, so it never has a second discarded path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Added paths
+   * - 0
+     - none, the design
+   * - 1
+     - the second best discarded path of every level, completed by first
+       children
+   * - 2
+     - at every level from 2 to 8, the best unpopped child that flips the
+       first PAM bit (in the order 0 to 3) on which all 10 survivors agree,
+       completed by first children
+   * - 3
+     - alternatives for the PAM bits of real column 2, taken from the best
+       path's great-grandparent's child list as the column-1 alternatives
+       are taken one level lower, and completed by first children at columns
+       1 and 0
+   * - 4
+     - the second and third best discarded paths of levels 4 to 7, completed
+   * - 5
+     - the second and third best discarded paths of every level, completed
+
+The table was printed by ``python3 dv/model/llr_quality_study.py`` in 117 s
+with two worker processes. The figures are pooled over the three SNRs of each
+modulation. Option 0 reproduces the acceptance results exactly at all 18 bit
+positions, because the lane model is bit-exact and the draws are the same.
+At a figure near 2%, one standard deviation of the sampling error is about
+0.0013.
+
+.. list-table:: Worst bit position per modulation, all three SNRs
+   :header-rows: 1
+
+   * - Option
+     - 16-QAM
+     - 64-QAM
+     - 256-QAM
+     - Positions above 0.02
+     - Extra paths, most
+   * - 0, design
+     - b0 0.0222
+     - b2 0.0233
+     - b5 0.0348
+     - 10
+     - 0
+   * - 1, two discarded paths per level
+     - b0 0.0146
+     - b2 0.0153
+     - b2 0.0222
+     - 3
+     - 6
+   * - 2, discarded path flipping a bit the survivors lack
+     - b3 0.0188
+     - b2 0.0185
+     - b5 0.0326
+     - 4
+     - 6
+   * - 3, column-2 alternatives
+     - b1 0.0212
+     - b3 0.0222
+     - b5 0.0344
+     - 6
+     - 4
+   * - 4, three discarded paths at levels 4 to 7
+     - b0 0.0141
+     - b3 0.0122
+     - b2 0.0184
+     - 0
+     - 8
+   * - 5, three discarded paths per level
+     - b0 0.0102
+     - b0 0.0107
+     - b2 0.0169
+     - 0
+     - 12
+
+The window has no room for the added paths. Its 20 slots hold the 10
+survivors, the 7 completed discarded paths and three alternative slots, and
+the one free alternative field carries only columns 0 and 1. The window cannot
+grow longer than 10 cycles, because a vector arrives every 10 cycles, so every
+option needs a third candidate lane of 10 slots (option 5 a fourth). The
+schedule below is read from the K-best chapter (section Schedule) and has not
+been tried in RTL. A discarded path of level ``l`` that leaves the sorter
+``n`` cycles after the first is taken to be ready at ``91 + l + n`` and must
+sit in window cycle ``l - 3 + n`` or later.
+
+.. list-table:: Fit in the K-best schedule, ``SLV_KB_LAT`` = 94 cycles
+   :header-rows: 1
+
+   * - Option
+     - Window cycles on the third lane
+     - Fits
+   * - 1
+     - 0 to 5, levels 2 to 7 in order
+     - yes, if the completion stages of columns 1 and 0 are doubled, since
+       they would carry up to 13 paths in 10 cycles
+   * - 2
+     - 2 to 8
+     - probably. The search for the best unpopped child over the 10 parent
+       lists after the last pop is assumed to take 3 cycles.
+   * - 3
+     - 7 to 9
+     - no as a plain copy of the column-1 scheme. With two completion stages
+       behind the record select in cycle 92, the alternative of PAM bit 3 is
+       ready in cycle 104, one cycle after the window ends.
+   * - 4
+     - 2 to 9, two per level from level 4 up
+     - yes, if the completion stages of columns 2 to 0 are doubled, since
+       they would carry up to 15 paths in 10 cycles
+   * - 5
+     - 0 to 9 and two more slots on a fourth lane
+     - in time, but 12 paths need a fourth lane
+
+Option 4 is expected to meet the bound at every bit position. Its worst
+figure is 0.0184 (256-QAM b2), and a run over three slots per modulation
+(``--slots 3``, same seeds, 27,216 vectors) gives 0.0169 (256-QAM b4)
+against 0.0327 for the design. The cost is 8 more paths per vector: a third
+candidate lane and a third candidate per cycle in the soft-output unit's
+minima, two more sorter heads at each of levels 4 to 7, and a second copy of
+the lower completion stages. The added minima input lies on the unit's latest
+path, which has 7 ps of slack. Option 5 leaves more margin but needs 12
+paths. Options 1 and 2 still miss the bound at 256-QAM (option 1 at b2, b4
+and b5, option 2 at b2 to b5), and option 3 misses it at every modulation.
