@@ -178,11 +178,11 @@ in the output unit.
      - +245
      - 914
    * - ``slv_top``
-     - 2,306,330
-     - 414,263
-     - 355,019
-     - +95
-     - -596
+     - 2,409,439
+     - 445,461
+     - 371,097
+     - +1
+     - -624
      - not run
 
 The rows of ``slv_host``, ``slv_kbest``, ``slv_soft`` and ``slv_lane``, and
@@ -190,9 +190,11 @@ the ``slv_stats`` figure of the layout table below, were measured at commit
 afcfb3b, with the counter-hypotheses of the last two levels and the count of
 dropped quality records (``make synth SYNTH_TOP=<unit>``). Their speed builds
 were not run. The ``slv_kbest`` figure of +0 ps is 0.09 ps, on a path from the
-level-2 sorter tag into the first stage of a completion. The other rows,
-``slv_top`` included, were not synthesized again after that change. The
-``slv_top`` row is from ``make synth`` at commit 62cef9c. At commit eae4b94, the first with the detection order, it had
+level-2 sorter tag into the first stage of a completion. The ``slv_top`` row
+is from ``make synth`` at the same commit, where the latest path (+0.9 ps) runs
+from the vector count of the lane quality unit into its signal energy sum. At
+commit 62cef9c ``slv_top`` had 2,306,330 cells and +95 ps. The other rows were
+not synthesized again after that change. At commit eae4b94, the first with the detection order, it had
 2,291,693 cells and +64 ps, and before the detection order, at commit bae3609,
 2,056,684 cells and +39 ps.
 
@@ -244,22 +246,24 @@ level-2 sorter tag into the first stage of a completion. The other rows,
      - ``g_lane[1].u_lane.out_lane_slot_q[0][213]``
      - 22
    * - ``slv_top``
-     - ``g_lane[1].u_lane.u_qr.qr_ctrl_q[15]``
-     - ``g_lane[1].u_lane.u_qr.qr_im_q[774]``
-     - 51
+     - ``g_lane[1].u_lane.u_quality.lq_p4_vec_q[0]``
+     - ``g_lane[1].u_lane.u_quality.lq_sig_acc_q[199]``
+     - 45
 
 Open timing misses
 ------------------
 
 No unit misses 2.713 ns at the slow corner by the layout estimate, so no
-timing case is open. The shortest margin is that of the lane. Before the
+timing case is open. The shortest margins are those of ``slv_kbest`` (0 ps)
+and ``slv_top`` (1 ps) at commit afcfb3b. Before the
 detection order, its build for speed reached 1,906 ps, limited by the
 column norm stage of the QR sorter. With the detection order, ``slv_qr``
 built for speed reaches 1,960 ps, limited by the comparisons within a triple
 of the order pipeline (``slv_qr_order``).
 
-The rotation step of the QR engine is the latest path of ``slv_qr``,
-``slv_lane`` and ``slv_top``. It starts at the row control register
+The rotation step of the QR engine is the latest path of ``slv_qr`` and
+``slv_lane``, and it was that of ``slv_top`` before the counter-hypothesis
+change. It starts at the row control register
 ``qr_ctrl_q``, selects the partner row's state (``rtl/lane/slv_qr.v``, the
 ``g_row`` generate block), takes the direction from the leading element in
 ``slv_cordic_dir`` and applies two micro-rotations in ``slv_cordic_pair``

@@ -94,7 +94,7 @@ runs `make ci`: `lint`, the tests with coverage on (`test-coverage`), `elab`,
 | LLR quality: LLRs at the clip value where the reference is below half of it, worst bit position over three SNRs | 2.22% (16-QAM), 2.33% (64-QAM), 3.48% (256-QAM) | at most 2% at every bit position | `make test` (`test_accept_llr_quality.py`) |
 | Last-two-level LLRs at the clip value with the column-1 alternatives, against the model without them | 0 against 6.2% (16-QAM), 0.3% against 16.7% (64-QAM), 8.1% against 19.5% (256-QAM) | at most half | `make test` (`test_top_counter.py`) |
 | One layer against py3gpp's demodulator | within 1.08 LSB | within quantization | `make test` (`test_accept_py3gpp.py`) |
-| Synthesis of `slv_top`, slow corner, 2.713 ns | 2,306,330 cells, +95 ps by the layout estimate | no negative slack | `make synth` |
+| Synthesis of `slv_top`, slow corner, 2.713 ns | 2,409,439 cells, +1 ps by the layout estimate | no negative slack | `make synth` |
 | Line and branch coverage of the RTL over the whole suite | 98.8% of lines, 99.2% of branches, all 63 cover points of `slv_cover_chk.sv` reached | at least 90% each, every point | `make test-coverage`, `make coverage` |
 | Proofs of order, exact latency, credit and loss on the dispatcher and output unit | pass, unbounded (k-induction) | pass | `make formal` |
 | Mutants, 38 one-line faults | 36 killed, 2 waived as equivalent in use | every fault killed or at most 2 waived | `make mutants` |
@@ -116,5 +116,5 @@ module holds its rotation path), and the units under 40,000 cells whole
 | The netlist runs only the short top-level test (one PRB, about 500 cycles) | The netlist simulates at about 0.7 cycles per second in about 18 GB, so the full-symbol test (3,800 cycles) runs on the RTL only |
 | LLR quality: at the lowest SNR of each modulation too many LLRs sit at the clip value where the reference is below half of it. Pooled over the three SNRs the worst bit positions give 2.22% (16-QAM, b0), 2.33% (64-QAM, b2) and 3.48% (256-QAM, b5) against at most 2% (`test_accept_llr_quality.py`, expected failures) | Every bit of the last two real levels now has a counter-hypothesis, but bits of the higher levels take the clip value whenever none of the 10 survivors, the completed discarded paths and the alternatives flips them, which is common at low SNR with K=10 |
 | The QR engine uses 2-D Givens pairs on complex layers, not the multi-dimensional Givens and Householder steps over the eight real columns that the requirements and the detection order study call for | The real-valued plan (chapter Real-valued sorted QR plan) meets the 5% fixed-point rule with ten micro-steps and a correction step, but its resolve cycle misses 2.713 ns within the 52 cycles that the latency limit leaves, and its rotation arrays are estimated at 3.9 million cells per lane, so it is not built |
-| `make synth`, `make pnr` and `make gatesim` were not run on the whole design after the counter-hypothesis and dropped-record changes | The changed units and the lane were synthesized alone (`doc/synthesis.rst`). The figures above for the whole design are from the commits named there |
+| `make pnr` and `make gatesim` were not run after the counter-hypothesis and dropped-record changes, and the new module `slv_kbest_alt` is not among the layout units | The whole design and the changed units were synthesized at the change (`doc/synthesis.rst`), with 1 ps to spare on `slv_top` and 0 ps on `slv_kbest` by the layout estimate. The layout and netlist figures above are from the commits named there |
 | The CI time on a two-core machine was measured at 64 minutes before the tests of the counter-hypotheses and the LLR quality were added, and is expected under 80 minutes with them | `doc/verification.rst`, Continuous integration |
