@@ -385,6 +385,9 @@ Each cover point is reached by the named test and reported in its output.
   records arrive (``stats_back_to_back_slots``)
 - erased tiles and an allocation without tiles on a statistics page
   (``stats_layers_and_erasures``)
+- a dropped statistics record, a further drop of the slot already logged,
+  and the STATS_DROPPED record entering the event log
+  (``stats_dropped_records``)
 
 Each point is a cover property of ``rtl/checkers/slv_cover_chk.sv``, with
 two exceptions. The late-output boundary and the allocation without tiles on
@@ -393,12 +396,14 @@ the page contents are not visible at the unit boundaries. Forwarding between
 two records of one statistics entry is not a point of this list. It cannot
 occur in the full design, because the dispatcher issues tiles at least 8
 cycles apart and the updates of a record take 4 cycles, so the statistics
-unit test covers it.
+unit test covers it. For the same reason the records of two lanes are never
+dropped in one cycle in the full design, and the statistics unit test
+``stats_dropped_records`` covers that case.
 
 With the cover properties of the event log and the statistics unit, the
-checker holds 63 cover points, and every one was reached in the full suite at
+checker held 63 cover points, and every one was reached in the full suite at
 commit 23b11cb (``make test-coverage`` through ``.ci/run``, then
-``make coverage``).
+``make coverage``). The three points of dropped records bring it to 66.
 
 Coverage
 --------

@@ -572,9 +572,6 @@ module slv_cover_chk (
   c_stats_record_dropped :
   cover property (@(posedge clk) disable iff (!chk_on) st_ev_drop != '0);
 
-  c_stats_dropped_two_lanes :
-  cover property (@(posedge clk) disable iff (!chk_on) st_ev_drop > 2'd1);
-
   c_stats_dropped_same_slot :
   cover property (@(posedge clk) disable iff (!chk_on) st_ev_drop != '0 && !st_ev_drop_log);
 
