@@ -48,20 +48,23 @@ module slv_soft (
   function [SLV_SOFT_PAM_BITS-1:0] soft_pam_bits;
     input [SLV_PAM_W-1:0] pam;
     input [SLV_MOD_W-1:0] mod;
-    reg [SLV_PAM_W-3:0] index;
+    reg [(1<<SLV_MOD_W)-1:0] index;
+    reg [SLV_MOD_W-1:0] sel;
     reg flip;
     integer top;
     integer t;
     begin
-      index            = pam[SLV_PAM_W-2:1] ^ {(SLV_PAM_W - 2) {pam[SLV_PAM_W-1]}};
+      // the index is padded to a power of two so that every select is in range
+      index            = {1'b0, pam[SLV_PAM_W-2:1] ^ {(SLV_PAM_W - 2) {pam[SLV_PAM_W-1]}}};
       soft_pam_bits    = {SLV_SOFT_PAM_BITS{1'b0}};
       soft_pam_bits[0] = pam[SLV_PAM_W-1];
       top              = {{(32 - SLV_MOD_W) {1'b0}}, mod};
       flip             = 1'b0;
       for (t = 1; t < SLV_SOFT_PAM_BITS; t = t + 1) begin
         if (t <= top) begin
-          soft_pam_bits[t] = index[top-t] ^ flip;
-          flip = flip ^ ~soft_pam_bits[t];
+          sel              = mod - t[SLV_MOD_W-1:0];
+          soft_pam_bits[t] = index[sel] ^ flip;
+          flip             = flip ^ ~soft_pam_bits[t];
         end
       end
     end
