@@ -10,6 +10,7 @@ import argparse
 import numpy as np
 
 from model import qr_model
+from model.doc_table import list_table
 
 SEED_STUDY = 4190
 TILES = 4000
@@ -109,13 +110,8 @@ def study(tiles=TILES, seed=SEED_STUDY):
 
 def rst_table(rows):
     header = ("Modulation", "Variant", "R error (rel. RMS)", "Z error (RMS)", "SER fixed", "SER float")
-    lines = [".. list-table::", "   :header-rows: 1", ""]
-    for index, row in enumerate([header] + rows):
-        cells = row if index == 0 else (row[0], row[1], f"{row[2]:.4f}", f"{row[3]:.4f}", f"{row[4]:.4f}",
-                                        f"{row[5]:.4f}")
-        lines.append(f"   * - {cells[0]}")
-        lines.extend(f"     - {cell}" for cell in cells[1:])
-    return "\n".join(lines)
+    return list_table(header, [(row[0], row[1], f"{row[2]:.4f}", f"{row[3]:.4f}", f"{row[4]:.4f}", f"{row[5]:.4f}")
+                               for row in rows])
 
 
 def main():

@@ -18,6 +18,7 @@ import test_accept_llr_quality as quality  # noqa: E402
 from model import float_ref as ref  # noqa: E402
 from model import kbest_model, nrec_model, qr_model, soft_model  # noqa: E402
 from model import spec_constants as spec  # noqa: E402
+from model.doc_table import list_table  # noqa: E402
 from test_accept_soft import LLR_SCALE, PRB_PER_SNR, REFERENCE, SNR_DB  # noqa: E402
 
 SEEDS = {
@@ -190,14 +191,6 @@ def study(mod, keys, slots, pool):
     return flagged, totals, extra
 
 
-def rst_table(title, header, rows):
-    lines = [f".. list-table:: {title}", "   :header-rows: 1", ""]
-    for row in [header] + rows:
-        lines.append(f"   * - {row[0]}")
-        lines += [f"     - {cell}" for cell in row[1:]]
-    return "\n".join(lines)
-
-
 def main():
     parser = argparse.ArgumentParser(description="LLR quality of candidate-list changes, bit-exact lane model")
     parser.add_argument("--options", default=",".join(key for key, _ in OPTIONS),
@@ -230,8 +223,8 @@ def main():
         row += [str(over), str(most)]
         summary.append(row)
     print()
-    print(rst_table("Worst bit position per modulation, all three SNRs",
-                    ["Option", *MOD_LABEL.values(), f"Positions above {bound}", "Extra paths, most"], summary))
+    print(list_table(["Option", *MOD_LABEL.values(), f"Positions above {bound}", "Extra paths, most"], summary,
+                     "Worst bit position per modulation, all three SNRs"))
 
     per_bit = []
     for mod, (flagged, totals, _) in by_mod.items():
@@ -240,7 +233,7 @@ def main():
             pooled = [f"{flagged[index, :, bit].sum() / totals.sum():.4f}" for index in range(len(keys))]
             per_bit.append([f"{MOD_LABEL[mod]}, b{bit}", *(f"{a} ({b})" for a, b in zip(pooled, lowest))])
     print()
-    print(rst_table("Fraction per bit position, all three SNRs (lowest SNR)", ["Bit", *keys], per_bit))
+    print(list_table(["Bit", *keys], per_bit, "Fraction per bit position, all three SNRs (lowest SNR)"))
     print()
     vectors = sum(int(totals.sum()) for _, totals, _ in by_mod.values()) // LAYERS
     seeds = ", ".join(str(seed) for seed in SEEDS.values())

@@ -25,6 +25,7 @@ import numpy as np  # noqa: E402
 from model import float_ref as ref  # noqa: E402
 from model import qr_model  # noqa: E402
 from model import spec_constants as spec  # noqa: E402
+from model.doc_table import list_table  # noqa: E402
 
 # the seeds of test_accept_soft.py
 SEED_SOFT_16QAM = 4601
@@ -351,32 +352,24 @@ def study(seeds, slots, keys, chunk=4096, log=print):
 def rst_table(rows, keys, title):
     """One RST list-table: a column per modulation and SNR, the reference's errors, then per option
     its errors and, in brackets, their ratio to the reference's."""
-    lines = [f".. list-table:: {title}", "   :header-rows: 1", ""]
     header = ["Option"] + [f"{MOD_LABEL[mod]}, {snr} dB" for mod, snr, _, _, _ in rows] + ["Worst ratio"]
     body = [["reference"] + [str(r) for _, _, _, r, _ in rows] + [""]]
     for key in keys:
         ratios = [e[key] / max(r, 1) for _, _, _, r, e in rows]
         body.append([key] + [f"{e[key]} ({q:.2f})" for (_, _, _, _, e), q in zip(rows, ratios)] + [f"{max(ratios):.2f}"])
-    for cells in [header] + body:
-        lines.append(f"   * - {cells[0]}")
-        lines.extend(f"     - {cell}".rstrip() for cell in cells[1:])
-    return "\n".join(lines)
+    return list_table(header, body, title)
 
 
 def rst_compact_table(rows, keys, title):
     """One RST list-table: per option the worst ratio over all SNRs and the ratio at the highest SNR of each
     modulation, with the reference's errors at those SNRs in the first row."""
     top = [max((r for r in rows if r[0] == mod), key=lambda r: r[1]) for mod in (1, 2, 3)]
-    lines = [f".. list-table:: {title}", "   :header-rows: 1", ""]
     header = ["Option", "Worst ratio"] + [f"{MOD_LABEL[mod]}, {snr} dB" for mod, snr, _, _, _ in top]
     body = [["reference errors", ""] + [str(r) for _, _, _, r, _ in top]]
     for key in keys:
         worst = max(e[key] / max(r, 1) for _, _, _, r, e in rows)
         body.append([key, f"{worst:.2f}"] + [f"{e[key] / max(r, 1):.2f}" for _, _, _, r, e in top])
-    for cells in [header] + body:
-        lines.append(f"   * - {cells[0]}")
-        lines.extend(f"     - {cell}".rstrip() for cell in cells[1:])
-    return "\n".join(lines)
+    return list_table(header, body, title)
 
 
 def main():

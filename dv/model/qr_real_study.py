@@ -12,6 +12,7 @@ import numpy as np
 
 from model import fixed_point_study as complex_study
 from model import qr_model
+from model.doc_table import list_table
 
 SEED_REAL_QR = 4230
 POOLED_SEEDS = (1, 2, 3, 4, 5, 6, SEED_REAL_QR)
@@ -380,17 +381,12 @@ def pooled_study(tiles=TILES, seeds=POOLED_SEEDS, variants=POOLED_VARIANTS, log=
 
 def rst_pooled_table(rows):
     header = ("Modulation", "Variant", "SER fixed", "SER float", "Ratio", "Smallest", "Largest")
-    lines = [".. list-table::", "   :header-rows: 1", ""]
-    for index, row in enumerate([header] + rows):
-        if index == 0:
-            cells = row
-        else:
-            mark = "" if row[4] <= 1 + SER_MARGIN else " (over)"
-            cells = (row[0], row[1], f"{row[2]:.4f}", f"{row[3]:.4f}", f"{row[4]:.3f}{mark}", f"{row[5]:.3f}",
-                     f"{row[6]:.3f}")
-        lines.append(f"   * - {cells[0]}")
-        lines.extend(f"     - {cell}" for cell in cells[1:])
-    return "\n".join(lines)
+    body = []
+    for row in rows:
+        mark = "" if row[4] <= 1 + SER_MARGIN else " (over)"
+        body.append((row[0], row[1], f"{row[2]:.4f}", f"{row[3]:.4f}", f"{row[4]:.3f}{mark}", f"{row[5]:.3f}",
+                     f"{row[6]:.3f}"))
+    return list_table(header, body)
 
 
 def fewest_steps(largest_group, limit=12):
@@ -450,18 +446,13 @@ def defined_cases():
 
 def rst_table(rows):
     header = ("Modulation", "Variant", "R error", "Z error", "SER fixed", "SER float", "Ratio")
-    lines = [".. list-table::", "   :header-rows: 1", ""]
-    for index, row in enumerate([header] + rows):
-        if index == 0:
-            cells = row
-        else:
-            ratio = row[4] / row[5]
-            mark = "" if ratio <= 1 + SER_MARGIN else " (over)"
-            cells = (row[0], row[1], f"{row[2]:.4f}", f"{row[3]:.4f}", f"{row[4]:.4f}", f"{row[5]:.4f}",
-                     f"{ratio:.3f}{mark}")
-        lines.append(f"   * - {cells[0]}")
-        lines.extend(f"     - {cell}" for cell in cells[1:])
-    return "\n".join(lines)
+    body = []
+    for row in rows:
+        ratio = row[4] / row[5]
+        mark = "" if ratio <= 1 + SER_MARGIN else " (over)"
+        body.append((row[0], row[1], f"{row[2]:.4f}", f"{row[3]:.4f}", f"{row[4]:.4f}", f"{row[5]:.4f}",
+                     f"{ratio:.3f}{mark}"))
+    return list_table(header, body)
 
 
 def order_comparison(log=print):
@@ -492,13 +483,8 @@ def order_comparison(log=print):
 
 def rst_order_table(rows):
     header = ("Modulation", "SNR (dB)", "Reference", "Integer order", "Float order (c5)", "Ratio")
-    lines = [".. list-table::", "   :header-rows: 1", ""]
-    for index, row in enumerate([header] + rows):
-        cells = row if index == 0 else (row[0], str(row[1]), str(row[3]), str(row[4]), str(row[5]),
-                                        f"{row[4] / max(row[5], 1):.3f}")
-        lines.append(f"   * - {cells[0]}")
-        lines.extend(f"     - {cell}" for cell in cells[1:])
-    return "\n".join(lines)
+    return list_table(header, [(row[0], row[1], row[3], row[4], row[5], f"{row[4] / max(row[5], 1):.3f}")
+                               for row in rows])
 
 
 def main():
