@@ -23,6 +23,7 @@ lane/slv_kbest_compl.v
 lane/slv_kbest_const.v
 lane/slv_kbest_level.v
 lane/slv_kbest_pe2.v
+lane/slv_kbest_rank.v
 lane/slv_kbest_residual.v
 lane/slv_kbest_root.v
 lane/slv_lane.v

@@ -15,9 +15,9 @@ module slv_kbest_chk (
   input wire rst_n;
   input wire kb_in_valid;
   input wire kb_cand_start;
-  input wire [1:0] kb_cand_valid;
+  input wire [SLV_KB_CAND_LANES-1:0] kb_cand_valid;
   input wire [SLV_KB_CAND_PATH_W-1:0] kb_cand_path;
-  input wire [SLV_CAND_PER_CYCLE*SLV_PED_W-1:0] kb_cand_ped;
+  input wire [SLV_KB_CAND_PED_W-1:0] kb_cand_ped;
 
   // checks arm at the first reset, because the state before it is random
   reg chk_armed_q = 1'b0;
@@ -118,6 +118,22 @@ module slv_kbest_chk (
   assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) chk_on && chk_cycle >= SLV_KB_DISC_CYCLES |-> chk_word[
       SLV_KB_ALT_WORD_W-1:SLV_KB_ALT_PAD_LSB] == 0);
   assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) chk_on && chk_cycle == VEC_PERIOD - 1 |-> chk_alt[2] == 0);
+
+  // every slot is empty outside a window, and an invalid slot carries zeros
+  wire [SLV_PATH_W-1:0] chk_lane2_path;
+  wire [SLV_PED_W-1:0] chk_lane2_ped;
+
+  assign chk_lane2_path = kb_cand_path[SLV_KB_LANE2_LSB+:SLV_PATH_W];
+  assign chk_lane2_ped  = kb_cand_ped[2*SLV_PED_W+:SLV_PED_W];
+
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) !chk_on |-> kb_cand_valid == 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) !kb_cand_valid[0] |-> kb_cand_path[0+:SLV_PATH_W] == 0 && kb_cand_ped[0+:SLV_PED_W] == 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) !kb_cand_valid[1] |-> chk_word == 0 && kb_cand_ped[SLV_PED_W+:SLV_PED_W] == 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) !kb_cand_valid[2] |-> chk_lane2_path == 0 && chk_lane2_ped == 0);
+
+  // slot 2 opens in window cycle 2, and its paths come from levels 4 and up, so columns 0 to 3 are active
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) chk_on && chk_cycle < SLV_KB_RANK_WIN0 |-> !kb_cand_valid[2]);
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) kb_cand_valid[2] |-> chk_lane2_path[0] && chk_lane2_path[PAM] && chk_lane2_path[2*PAM] && chk_lane2_path[3*PAM]);
 
 endmodule
 

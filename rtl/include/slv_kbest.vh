@@ -48,9 +48,22 @@ localparam SLV_KB_ALT_B_LSB = 2 * SLV_PAM_W;
 localparam SLV_KB_ALT_C_LSB = SLV_KB_ALT_B_LSB + SLV_KB_ALT_W;
 localparam SLV_KB_ALT_PAD_LSB = SLV_KB_ALT_C_LSB + SLV_KB_ALT_W;
 
+// ranked discarded paths: sorter entries 2 and 3 of levels 4 to 7, completed on a third lane
+localparam SLV_KB_RANKS = 2;
+localparam SLV_KB_RANK_LEVEL_LO = 4;
+localparam SLV_KB_RANK_LEVEL_HI = 7;
+localparam SLV_KB_RANK_WIN0 = 2;
+// the column-3 stage's ranked paths leave its delay line after 7 cycles, right behind level 4's two
+localparam SLV_KB_RANK_TAP = 7;
+localparam SLV_KB_RANK_C0 = SLV_KB_ROOT_DISC + (8 - SLV_KB_RANK_LEVEL_LO) * SLV_KB_LEVEL_PERIOD;
+localparam SLV_KB_RANK_PERIOD = SLV_KB_COMPL_LAT + SLV_KB_COMPL_DLY;
+
 // slot 1 of the candidate bus is widened to hold three alternatives, a path takes its low bits
 localparam SLV_KB_ALT_WORD_W = 2 * SLV_PATH_W;
-localparam SLV_KB_CAND_PATH_W = SLV_PATH_W + SLV_KB_ALT_WORD_W;
+localparam SLV_KB_CAND_LANES = 3;
+localparam SLV_KB_CAND_PATH_W = 2 * SLV_PATH_W + SLV_KB_ALT_WORD_W;
+localparam SLV_KB_CAND_PED_W = SLV_KB_CAND_LANES * SLV_PED_W;
+localparam SLV_KB_LANE2_LSB = SLV_PATH_W + SLV_KB_ALT_WORD_W;
 
 /* verilator lint_on UNUSEDPARAM */
 

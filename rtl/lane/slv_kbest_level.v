@@ -23,6 +23,14 @@ module slv_kbest_level (
     lv_upd_c,
     lv_dupd_path,
     lv_dupd_c,
+    lv_rank_now_valid,
+    lv_rank_now_ped,
+    lv_rank_now_b,
+    lv_rank_valid,
+    lv_rank_ped,
+    lv_rank_b,
+    lv_rank_path,
+    lv_rank_c,
     lv_head_syms,
     lv_head_keys,
     lv_head_left,
@@ -52,6 +60,8 @@ module slv_kbest_level (
   localparam SLOTS = SLV_K;
   localparam [SLV_KB_TAG_W-1:0] LANES_TAG = LANES;
   localparam KEEP_LIST = LEVEL == 2;
+  localparam RANKED = (LEVEL >= SLV_KB_RANK_LEVEL_LO) && (LEVEL <= SLV_KB_RANK_LEVEL_HI);
+  localparam RANKS = SLV_KB_RANKS;
 
   input wire clk;
   input wire rst_n;
@@ -77,6 +87,14 @@ module slv_kbest_level (
   output wire [SLV_KB_C_FLAT_W-1:0] lv_upd_c;
   output wire [SLV_PATH_W-1:0] lv_dupd_path;
   output wire [SLV_KB_C_FLAT_W-1:0] lv_dupd_c;
+  output wire lv_rank_now_valid;
+  output wire [SLV_PED_W-1:0] lv_rank_now_ped;
+  output wire [SLV_KB_C_W-1:0] lv_rank_now_b;
+  output wire [RANKS-1:0] lv_rank_valid;
+  output wire [RANKS*SLV_PED_W-1:0] lv_rank_ped;
+  output wire [RANKS*SLV_KB_C_W-1:0] lv_rank_b;
+  output wire [RANKS*SLV_PATH_W-1:0] lv_rank_path;
+  output wire [RANKS*SLV_KB_C_FLAT_W-1:0] lv_rank_c;
   output wire [SLV_KB_SYMS_W-1:0] lv_head_syms;
   output wire [SLV_KB_KEYS_W-1:0] lv_head_keys;
   output wire [SLV_KB_LEFT_W-1:0] lv_head_left;
@@ -285,6 +303,15 @@ module slv_kbest_level (
   wire [2*SLV_KB_LIST_KEYS_W-1:0] lv_bk_list_keys;
   wire [2*SLV_KB_LEFT_W-1:0] lv_bk_list_left;
   /* verilator lint_off UNUSEDSIGNAL */
+  // levels without ranked paths leave them unread
+  wire [2*RANKS-1:0] lv_bk_rank_valid;
+  wire [2*RANKS*SLV_PED_W-1:0] lv_bk_rank_ped;
+  wire [2*RANKS*SLV_PAM_W-1:0] lv_bk_rank_sym;
+  wire [2*RANKS*SLV_KB_C_W-1:0] lv_bk_rank_curb;
+  wire [2*RANKS*SLV_PATH_W-1:0] lv_bk_rank_path;
+  wire [2*RANKS*SLV_KB_C_FLAT_W-1:0] lv_bk_rank_c;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
   // the last level has no next-level residual
   wire [SLV_KB_TAB_FLAT_W-1:0] lv_pop_rt;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -292,6 +319,7 @@ module slv_kbest_level (
   assign lv_pop_rt = (lv_pop_tpar ? lv_cst_rt[SLV_KB_TAB_FLAT_W+:SLV_KB_TAB_FLAT_W] : lv_cst_rt[0+:SLV_KB_TAB_FLAT_W]);
 
   genvar b;
+  genvar m;
   generate
     for (b = 0; b < 2; b = b + 1) begin : g_bank
       reg [SLV_KB_SYMS_W-1:0] lv_syms_q[0:SLOTS-1];
@@ -309,6 +337,12 @@ module slv_kbest_level (
       /* verilator lint_off UNUSEDSIGNAL */
       // the fill count is read by the bound checker only
       wire [3:0] lv_count;
+      /* verilator lint_on UNUSEDSIGNAL */
+      /* verilator lint_off UNUSEDSIGNAL */
+      // entries behind the head are read at levels 4 to 7 only
+      wire [RANKS-1:0] lv_srt_rank_valid;
+      wire [RANKS*SLV_PED_W-1:0] lv_srt_rank_key;
+      wire [RANKS*SLV_KB_TAG_W-1:0] lv_srt_rank_tag;
       /* verilator lint_on UNUSEDSIGNAL */
       integer w;
       integer k;
@@ -370,6 +404,9 @@ module slv_kbest_level (
           .ps_head_valid(lv_head_valid[b]),
           .ps_head_key  (lv_head_key[b*SLV_PED_W+:SLV_PED_W]),
           .ps_head_tag  (lv_tag),
+          .ps_rank_valid(lv_srt_rank_valid),
+          .ps_rank_key  (lv_srt_rank_key),
+          .ps_rank_tag  (lv_srt_rank_tag),
           .ps_count     (lv_count)
       );
 
@@ -425,6 +462,49 @@ module slv_kbest_level (
         assign lv_bk_list_syms[b*SLV_KB_SYMS_W+:SLV_KB_SYMS_W] = {SLV_KB_SYMS_W{1'b0}};
         assign lv_bk_list_keys[b*SLV_KB_LIST_KEYS_W+:SLV_KB_LIST_KEYS_W] = {SLV_KB_LIST_KEYS_W{1'b0}};
         assign lv_bk_list_left[b*SLV_KB_LEFT_W+:SLV_KB_LEFT_W] = {SLV_KB_LEFT_W{1'b0}};
+      end
+
+      // second and third entries and their parent slots, read in the last cycle before the refill
+      if (RANKED) begin : g_rank_rd
+        for (m = 0; m < RANKS; m = m + 1) begin : g_rank
+          wire [SLV_KB_TAG_W-1:0] lv_rank_tag;
+          reg [SLV_PAM_W-1:0] lv_rank_rd_sym;
+          reg [SLV_KB_C_W-1:0] lv_rank_rd_curb;
+          reg [SLV_PATH_W-1:0] lv_rank_rd_path;
+          reg [SLV_KB_C_FLAT_W-1:0] lv_rank_rd_c;
+          integer n;
+
+          assign lv_rank_tag = lv_srt_rank_tag[m*SLV_KB_TAG_W+:SLV_KB_TAG_W];
+
+          always @(*) begin
+            lv_rank_rd_sym  = {SLV_PAM_W{1'b0}};
+            lv_rank_rd_curb = {SLV_KB_C_W{1'b0}};
+            lv_rank_rd_path = {SLV_PATH_W{1'b0}};
+            lv_rank_rd_c    = {SLV_KB_C_FLAT_W{1'b0}};
+            for (n = 0; n < SLOTS; n = n + 1) begin
+              if (lv_rank_tag == n[SLV_KB_TAG_W-1:0]) begin
+                lv_rank_rd_sym  = lv_syms_q[n][0+:SLV_PAM_W];
+                lv_rank_rd_curb = lv_curb_q[n];
+                lv_rank_rd_path = lv_path_q[n];
+                lv_rank_rd_c    = lv_c_q[n];
+              end
+            end
+          end
+
+          assign lv_bk_rank_valid[b*RANKS+m] = lv_srt_rank_valid[m];
+          assign lv_bk_rank_ped[(b*RANKS+m)*SLV_PED_W+:SLV_PED_W] = lv_srt_rank_key[m*SLV_PED_W+:SLV_PED_W];
+          assign lv_bk_rank_sym[(b*RANKS+m)*SLV_PAM_W+:SLV_PAM_W] = lv_rank_rd_sym;
+          assign lv_bk_rank_curb[(b*RANKS+m)*SLV_KB_C_W+:SLV_KB_C_W] = lv_rank_rd_curb;
+          assign lv_bk_rank_path[(b*RANKS+m)*SLV_PATH_W+:SLV_PATH_W] = lv_rank_rd_path;
+          assign lv_bk_rank_c[(b*RANKS+m)*SLV_KB_C_FLAT_W+:SLV_KB_C_FLAT_W] = lv_rank_rd_c;
+        end
+      end else begin : g_no_rank_rd
+        assign lv_bk_rank_valid[b*RANKS+:RANKS] = {RANKS{1'b0}};
+        assign lv_bk_rank_ped[b*RANKS*SLV_PED_W+:RANKS*SLV_PED_W] = {(RANKS * SLV_PED_W) {1'b0}};
+        assign lv_bk_rank_sym[b*RANKS*SLV_PAM_W+:RANKS*SLV_PAM_W] = {(RANKS * SLV_PAM_W) {1'b0}};
+        assign lv_bk_rank_curb[b*RANKS*SLV_KB_C_W+:RANKS*SLV_KB_C_W] = {(RANKS * SLV_KB_C_W) {1'b0}};
+        assign lv_bk_rank_path[b*RANKS*SLV_PATH_W+:RANKS*SLV_PATH_W] = {(RANKS * SLV_PATH_W) {1'b0}};
+        assign lv_bk_rank_c[b*RANKS*SLV_KB_C_FLAT_W+:RANKS*SLV_KB_C_FLAT_W] = {(RANKS * SLV_KB_C_FLAT_W) {1'b0}};
       end
 
       if (COL > 0) begin : g_nxtb
@@ -487,6 +567,51 @@ module slv_kbest_level (
   assign lv_list_syms = (lv_pop_bank ? lv_bk_list_syms[SLV_KB_SYMS_W+:SLV_KB_SYMS_W] : lv_bk_list_syms[0+:SLV_KB_SYMS_W]);
   assign lv_list_keys = (lv_pop_bank ? lv_bk_list_keys[SLV_KB_LIST_KEYS_W+:SLV_KB_LIST_KEYS_W] : lv_bk_list_keys[0+:SLV_KB_LIST_KEYS_W]);
   assign lv_list_left = (lv_pop_bank ? lv_bk_list_left[SLV_KB_LEFT_W+:SLV_KB_LEFT_W] : lv_bk_list_left[0+:SLV_KB_LEFT_W]);
+
+  // ranked discarded paths of the bank that finished its pops
+  generate
+    if (RANKED) begin : g_rank_hold
+      wire [RANKS-1:0] lv_dsc_rank_valid;
+      wire [RANKS*SLV_PED_W-1:0] lv_dsc_rank_ped;
+      wire [RANKS*SLV_KB_C_W-1:0] lv_dsc_rank_b;
+
+      assign lv_dsc_rank_valid = {RANKS{lv_dsc_on}} & (lv_dsc_bank ? lv_bk_rank_valid[RANKS+:RANKS] : lv_bk_rank_valid[0+:RANKS]);
+      assign lv_dsc_rank_ped = (lv_dsc_bank ? lv_bk_rank_ped[RANKS*SLV_PED_W+:RANKS*SLV_PED_W] : lv_bk_rank_ped[0+:RANKS*SLV_PED_W]);
+      assign lv_dsc_rank_b = (lv_dsc_bank ? lv_bk_rank_curb[RANKS*SLV_KB_C_W+:RANKS*SLV_KB_C_W] : lv_bk_rank_curb[0+:RANKS*SLV_KB_C_W]);
+      assign lv_rank_now_valid = lv_dsc_rank_valid[0];
+      assign lv_rank_now_ped = lv_dsc_rank_ped[0+:SLV_PED_W];
+      assign lv_rank_now_b = lv_dsc_rank_b[0+:SLV_KB_C_W];
+
+      slv_kbest_rank #(
+          .COL(COL)
+      ) u_rank (
+          .clk(clk),
+          .rst_n(rst_n),
+          .rk_load(lv_dsc_on),
+          .rk_valid(lv_dsc_rank_valid),
+          .rk_ped(lv_dsc_rank_ped),
+          .rk_b(lv_dsc_rank_b),
+          .rk_sym  ((lv_dsc_bank ? lv_bk_rank_sym[RANKS*SLV_PAM_W+:RANKS*SLV_PAM_W] : lv_bk_rank_sym[0+:RANKS*SLV_PAM_W])),
+          .rk_path ((lv_dsc_bank ? lv_bk_rank_path[RANKS*SLV_PATH_W+:RANKS*SLV_PATH_W] : lv_bk_rank_path[0+:RANKS*SLV_PATH_W])),
+          .rk_c    ((lv_dsc_bank ? lv_bk_rank_c[RANKS*SLV_KB_C_FLAT_W+:RANKS*SLV_KB_C_FLAT_W] : lv_bk_rank_c[0+:RANKS*SLV_KB_C_FLAT_W])),
+          .rk_r((lv_dsc_tpar ? lv_cst_r[SLV_R_FLAT_W+:SLV_R_FLAT_W] : lv_cst_r[0+:SLV_R_FLAT_W])),
+          .ro_valid(lv_rank_valid),
+          .ro_ped(lv_rank_ped),
+          .ro_b(lv_rank_b),
+          .ro_path(lv_rank_path),
+          .ro_c(lv_rank_c)
+      );
+    end else begin : g_no_rank_hold
+      assign lv_rank_now_valid = 1'b0;
+      assign lv_rank_now_ped = {SLV_PED_W{1'b0}};
+      assign lv_rank_now_b = {SLV_KB_C_W{1'b0}};
+      assign lv_rank_valid = {RANKS{1'b0}};
+      assign lv_rank_ped = {(RANKS * SLV_PED_W) {1'b0}};
+      assign lv_rank_b = {(RANKS * SLV_KB_C_W) {1'b0}};
+      assign lv_rank_path = {(RANKS * SLV_PATH_W) {1'b0}};
+      assign lv_rank_c = {(RANKS * SLV_KB_C_FLAT_W) {1'b0}};
+    end
+  endgenerate
 
   // announced paths, captured at the pop
   reg lv_sel_valid_q;

@@ -12,6 +12,9 @@ module slv_ped_sort (
     ps_head_valid,
     ps_head_key,
     ps_head_tag,
+    ps_rank_valid,
+    ps_rank_key,
+    ps_rank_tag,
     ps_count
 );
 
@@ -36,6 +39,9 @@ module slv_ped_sort (
   output wire ps_head_valid;
   output wire [SLV_PED_W-1:0] ps_head_key;
   output wire [SLV_KB_TAG_W-1:0] ps_head_tag;
+  output wire [SLV_KB_RANKS-1:0] ps_rank_valid;
+  output wire [SLV_KB_RANKS*SLV_PED_W-1:0] ps_rank_key;
+  output wire [SLV_KB_RANKS*SLV_KB_TAG_W-1:0] ps_rank_tag;
   output wire [COUNT_W-1:0] ps_count;
 
   reg [DEPTH-1:0] ps_vld_q;
@@ -155,6 +161,16 @@ module slv_ped_sort (
   assign ps_head_valid = ps_vld_q[0];
   assign ps_head_key   = ps_key_q[0];
   assign ps_head_tag   = ps_tag_q[0];
+
+  // entries behind the head
+  genvar r;
+  generate
+    for (r = 0; r < SLV_KB_RANKS; r = r + 1) begin : g_rank
+      assign ps_rank_valid[r] = ps_vld_q[r+1];
+      assign ps_rank_key[r*SLV_PED_W+:SLV_PED_W] = ps_key_q[r+1];
+      assign ps_rank_tag[r*SLV_KB_TAG_W+:SLV_KB_TAG_W] = ps_tag_q[r+1];
+    end
+  endgenerate
 
   reg [COUNT_W-1:0] ps_count_w;
   always @(*) begin
