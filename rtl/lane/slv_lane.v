@@ -103,10 +103,10 @@ module slv_lane (
   );
 
   // context queue
-  wire                                    kb_cand_start;
-  wire [          SLV_CAND_PER_CYCLE-1:0] kb_cand_valid;
-  wire [          SLV_KB_CAND_PATH_W-1:0] kb_cand_path;
-  wire [SLV_CAND_PER_CYCLE*SLV_PED_W-1:0] kb_cand_ped;
+  wire                          kb_cand_start;
+  wire [ SLV_KB_CAND_LANES-1:0] kb_cand_valid;
+  wire [SLV_KB_CAND_PATH_W-1:0] kb_cand_path;
+  wire [ SLV_KB_CAND_PED_W-1:0] kb_cand_ped;
 
   always @(posedge clk) begin
     if (lane_start) begin
@@ -246,9 +246,9 @@ module slv_lane (
       .qr_out_z      (qr_out_z),
       .qr_out_perm   (qr_out_perm),
       .kb_cand_start (kb_cand_start),
-      .kb_cand_valid (kb_cand_valid),
+      .kb_cand_valid (kb_cand_valid[0+:SLV_CAND_PER_CYCLE]),
       .kb_cand_path  (kb_cand_path[0+:SLV_CAND_PER_CYCLE*SLV_PATH_W]),
-      .kb_cand_ped   (kb_cand_ped),
+      .kb_cand_ped   (kb_cand_ped[0+:SLV_CAND_PER_CYCLE*SLV_PED_W]),
       .lane_st_layers(lane_ctx_st[CTX_LAYERS_LSB+:SLV_LAYERS_W]),
       .lane_st_vmask (lane_ctx_st[CTX_VMASK_LSB+:SLV_TILE_VEC]),
       .lane_st_alloc (lane_ctx_st[CTX_ALLOC_LSB+:SLV_ALLOC_W]),

@@ -22,12 +22,12 @@ module slv_soft (
   input wire clk;
   input wire rst_n;
   input wire kb_cand_start;
-  input wire [SLV_CAND_PER_CYCLE-1:0] kb_cand_valid;
+  input wire [SLV_KB_CAND_LANES-1:0] kb_cand_valid;
   // the two top bits of the alternative slot are padding
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [SLV_KB_CAND_PATH_W-1:0] kb_cand_path;
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire [SLV_CAND_PER_CYCLE*SLV_PED_W-1:0] kb_cand_ped;
+  input wire [SLV_KB_CAND_PED_W-1:0] kb_cand_ped;
   input wire [SLV_LAYERS_W-1:0] soft_in_layers;
   input wire [SLV_MOD_W-1:0] soft_in_mod;
   input wire [SLV_SCALE_W-1:0] soft_in_scale;
@@ -38,7 +38,8 @@ module slv_soft (
   output wire [SLV_LLR_VEC_W-1:0] soft_llr;
 
   localparam WIN_W = 4;
-  localparam CANDS = SLV_KB_ALT_PER_SLOT + 1;
+  localparam CANDS = SLV_KB_ALT_PER_SLOT + 2;
+  localparam LANE2 = CANDS - 1;
   localparam ALT_PED_LSB = 2 * SLV_PAM_W;
   localparam [WIN_W-1:0] WIN_LAST = SLV_VEC_PERIOD - 1;
 
@@ -131,17 +132,21 @@ module slv_soft (
   // slot paths and the best path
   wire [                         SLV_PATH_W-1:0] soft_path0;
   wire [                         SLV_PATH_W-1:0] soft_path1;
+  wire [                         SLV_PATH_W-1:0] soft_path2;
   wire [SLV_KB_ALT_PAD_LSB-SLV_KB_ALT_B_LSB-1:0] soft_alt_bc;
   wire [                      SLV_LLR_VEC_N-1:0] soft_bits0;
   wire [                      SLV_LLR_VEC_N-1:0] soft_bits1;
+  wire [                      SLV_LLR_VEC_N-1:0] soft_bits2;
   reg  [                      SLV_LLR_VEC_N-1:0] soft_best_q;
   wire                                           soft_alt_cycle;
 
   assign soft_path0 = kb_cand_path[0+:SLV_PATH_W];
   assign soft_path1 = kb_cand_path[SLV_PATH_W+:SLV_PATH_W];
+  assign soft_path2 = kb_cand_path[SLV_KB_LANE2_LSB+:SLV_PATH_W];
   assign soft_alt_bc = kb_cand_path[SLV_PATH_W+SLV_KB_ALT_B_LSB+:SLV_KB_ALT_PAD_LSB-SLV_KB_ALT_B_LSB];
   assign soft_bits0 = soft_path_bits(soft_path0, soft_mod_cur);
   assign soft_bits1 = soft_path_bits(soft_path1, soft_mod_cur);
+  assign soft_bits2 = soft_path_bits(soft_path2, soft_mod_cur);
   assign soft_alt_cycle = ~kb_cand_start & (soft_win_q >= SLV_KB_DISC_CYCLES);
 
   always @(posedge clk) begin
@@ -150,7 +155,7 @@ module slv_soft (
     end
   end
 
-  // candidates: slot 0, then slot 1 or alternative A, then B and C
+  // candidates: slot 0, then slot 1 or alternative A, then B and C, then slot 2
   localparam BEST_LSB = 2 * SLV_SOFT_PAM_BITS;
   localparam BEST_W = SLV_LLR_VEC_N - BEST_LSB;
 
@@ -169,9 +174,13 @@ module slv_soft (
       soft_alt_cycle ? soft_best_q[BEST_LSB+:BEST_W] : soft_bits1[BEST_LSB+:BEST_W];
   assign soft_cand_ped[SLV_PED_W+:SLV_PED_W] = kb_cand_ped[SLV_PED_W+:SLV_PED_W];
 
+  assign soft_cand_on[LANE2] = kb_cand_valid[2];
+  assign soft_cand_bits[LANE2*SLV_LLR_VEC_N+:SLV_LLR_VEC_N] = soft_bits2;
+  assign soft_cand_ped[LANE2*SLV_PED_W+:SLV_PED_W] = kb_cand_ped[2*SLV_PED_W+:SLV_PED_W];
+
   genvar k;
   generate
-    for (k = 2; k < CANDS; k = k + 1) begin : g_alt
+    for (k = 2; k < LANE2; k = k + 1) begin : g_alt
       localparam LSB = (k - 2) * SLV_KB_ALT_W;
 
       wire [SLV_PAM_W-1:0] sym0;
