@@ -15,6 +15,12 @@ PED_W = 24
 FLIP_BITS = 4
 WINDOW_CYCLES = 10
 DISCARD_CYCLES = 7
+LANES = 3
+# lane 2 follows the 20 slots of lanes 0 and 1 in a window list, so their indices stay 2*cycle + lane
+THIRD_LANE_BASE = 2 * WINDOW_CYCLES
+WINDOW_SLOTS = LANES * WINDOW_CYCLES
+THIRD_LANE_LEVELS = range(4, 8)
+THIRD_LANE_RANKS = (2, 3)
 
 # window slot and field (A, B, C) of the alternative flipping PAM bit t of real column 0 and 1
 ALT_PLACES = (((15, 0), (15, 1), (15, 2), (17, 0)),
@@ -103,39 +109,58 @@ def sorted_insert(entries, key, tag):
     entries.insert(pos, (key, tag))
 
 
+def select(children):
+    """(tag, child index) of the K pops in order and of the sorter entries left after them, in sorter order."""
+    sorter = []
+    for tag, lst in enumerate(children):
+        if lst is not None:
+            sorted_insert(sorter, lst[0][1], tag)
+    used = [0] * len(children)
+    popped = []
+    for _ in range(K):
+        if not sorter:
+            break
+        _, tag = sorter.pop(0)
+        popped.append((tag, used[tag]))
+        used[tag] += 1
+        if used[tag] < len(children[tag]):
+            sorted_insert(sorter, children[tag][used[tag]][1], tag)
+    return popped, [(tag, used[tag]) for _, tag in sorter]
+
+
 def run_level(parents, level, layers, mod, r):
     """On-demand selection at one level.
 
     parents: list in arrival order, None for an invalid parent.
-    Returns (survivors, discarded, children) with survivors a list of K Path-or-None,
+    Returns (survivors, discarded, children) with survivors a list of K (Path, tag)-or-None,
     discarded a Path or None, children the per-parent child lists.
     """
     col = level - 1
     idle = level > 2 * layers
     q = pam_points(mod)
     children = [None if p is None else expand(p, col, idle, q, r) for p in parents]
-    sorter = []
-    for tag, lst in enumerate(children):
-        if lst is not None:
-            sorted_insert(sorter, lst[0][1], tag)
-    used = [1] * len(children)
-    survivors = []
-    for _ in range(K):
-        if not sorter:
-            survivors.append(None)
-            continue
-        _, tag = sorter.pop(0)
-        sym, key = children[tag][used[tag] - 1]
-        survivors.append((extend(parents[tag], col, sym, key, r), tag))
-        if used[tag] < len(children[tag]):
-            sorted_insert(sorter, children[tag][used[tag]][1], tag)
-        used[tag] += 1
+    popped, left = select(children)
+    survivors = [(extend(parents[tag], col, *children[tag][index], r), tag) for tag, index in popped]
+    survivors += [None] * (K - len(survivors))
     discarded = None
-    if sorter:
-        _, tag = sorter[0]
-        sym, key = children[tag][used[tag] - 1]
-        discarded = extend(parents[tag], col, sym, key, r)
+    if left:
+        tag, index = left[0]
+        discarded = extend(parents[tag], col, *children[tag][index], r)
     return survivors, discarded, children
+
+
+def ranked_discard(trace, level, rank, r):
+    """Discarded path of the given rank (1 the best) at a level, the sorter's entry of that rank after the pops."""
+    _, _, children, parents = trace[level]
+    left = select(children)[1]
+    if len(left) < rank:
+        return None
+    tag, index = left[rank - 1]
+    return extend(parents[tag], level - 1, *children[tag][index], r)
+
+
+def third_lane_cycle(level, rank):
+    return 2 + 2 * (level - 4) + (rank - 2)
 
 
 def complete(path, level, layers, mod, r):
@@ -201,17 +226,18 @@ def last_level_alternatives(trace, mod, r):
     return column0, column1
 
 
-def kbest_vector(r, z, layers, mod, alternative_columns=ALT_COLUMNS):
-    """The 20 candidate window slots (slot = 2*cycle + lane).
+def kbest_vector(r, z, layers, mod, alternative_columns=ALT_COLUMNS, third_lane=True):
+    """The 30 candidate window slots, slot_index(cycle, lane) for lanes 0 to 2.
 
     A path slot is (path, ped) or None. An alternative slot is None or a tuple of
     ALT_FIELDS entries, each (a0, a1, ped) or None. alternative_columns leaves out
-    the alternatives of the other columns, for comparisons against the search without them.
+    the alternatives of the other columns and third_lane=False empties lane 2, for
+    comparisons against the search without them.
     """
     r = [[int(v) for v in row] for row in r]
     z = [int(v) for v in z]
     trace = kbest_trace(r, z, layers, mod)
-    slots = [None] * (2 * WINDOW_CYCLES)
+    slots = [None] * WINDOW_SLOTS
 
     # lane 0, survivors of the last level in pop order
     survivors = trace[1][0]
@@ -236,7 +262,21 @@ def kbest_vector(r, z, layers, mod, alternative_columns=ALT_COLUMNS):
             fields[index][position] = alt
     for index, entries in fields.items():
         slots[index] = None if entries == [None] * ALT_FIELDS else tuple(entries)
+
+    # lane 2, cycles 2..9, second and third discarded paths of levels 4..7 completed
+    if third_lane:
+        for level in THIRD_LANE_LEVELS:
+            for rank in THIRD_LANE_RANKS:
+                discarded = ranked_discard(trace, level, rank, r)
+                if discarded is not None:
+                    full = complete(discarded, level, layers, mod, r)
+                    slots[slot_index(third_lane_cycle(level, rank), 2)] = (list(full.syms), full.ped)
     return slots
+
+
+def slot_index(cycle, lane):
+    """Position of a window slot in the list that kbest_vector returns."""
+    return THIRD_LANE_BASE + cycle if lane == 2 else 2 * cycle + lane
 
 
 def alternative_slots():

@@ -3,19 +3,20 @@
 from model import kbest_model, soft_model
 
 
-def lane_tile(h, y, layers, mod, scale, nrec, erase, alternative_columns=kbest_model.ALT_COLUMNS):
+def lane_tile(h, y, layers, mod, scale, nrec, erase, alternative_columns=kbest_model.ALT_COLUMNS, third_lane=True):
     """Four lists of 32 internal LLRs (index l*8+b), one per vector of the tile.
 
     h and y are passed to the QR model unchanged (complex integer codes, H as
     4 receive antennas x 4 layers, y as 4 vectors x 4 antennas). scale and nrec
     are the descriptor codes. alternative_columns limits the last-level
-    alternatives to those columns, for comparisons against the search without them.
+    alternatives to those columns and third_lane=False leaves the third candidate
+    lane empty, for comparisons against the search without them.
     """
     from model import qr_model
 
     r, z, perm = qr_model.qr_tile(h, y, layers, mod)
     out = []
     for v in range(4):
-        cands = kbest_model.kbest_vector(r, z[v], layers, mod, alternative_columns)
+        cands = kbest_model.kbest_vector(r, z[v], layers, mod, alternative_columns, third_lane)
         out.append(soft_model.soft_vector(cands, layers, mod, scale, nrec, erase, perm))
     return out

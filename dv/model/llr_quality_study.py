@@ -32,12 +32,13 @@ LAYERS = 4
 COMPLETED_LEVELS = range(2, kbest_model.LEVELS + 1)
 
 OPTIONS = (
-    ("0", "design"),
+    ("0", "window without the third lane"),
     ("1", "two discarded paths per level"),
     ("2", "discarded path flipping a bit the survivors lack"),
     ("3", "column-2 alternatives"),
     ("4", "three discarded paths at levels 4 to 7"),
     ("5", "three discarded paths per level"),
+    ("6", "third lane, sorter entries 2 and 3 at levels 4 to 7"),
 )
 
 
@@ -119,6 +120,18 @@ def column2_alternatives(trace, mod, r):
     return paths
 
 
+def third_lane(trace, mod, r):
+    """Lane 2 of the design's window, the second and third sorter entries of levels 4 to 7 after the pops."""
+    paths = []
+    for level in kbest_model.THIRD_LANE_LEVELS:
+        for rank in kbest_model.THIRD_LANE_RANKS:
+            path = kbest_model.ranked_discard(trace, level, rank, r)
+            if path is not None:
+                path = kbest_model.complete(path, level, LAYERS, mod, r)
+                paths.append((list(path.syms), path.ped))
+    return paths
+
+
 EXTRAS = {
     "0": lambda trace, mod, r: [],
     "1": partial(discards, levels=COMPLETED_LEVELS, count=2),
@@ -126,6 +139,7 @@ EXTRAS = {
     "3": column2_alternatives,
     "4": partial(discards, levels=range(4, 8), count=3),
     "5": partial(discards, levels=COMPLETED_LEVELS, count=3),
+    "6": third_lane,
 }
 
 
@@ -146,7 +160,8 @@ def lane_llrs(job):
     llrs = np.zeros((len(keys), len(tile.vectors), LAYERS, q), dtype=np.int64)
     extra = np.zeros((len(keys), len(tile.vectors)), dtype=np.int64)
     for row, v in enumerate(tile.vectors):
-        window = kbest_model.kbest_vector(r, z[v], LAYERS, mod)
+        # the options add to the window that the study started from, so lane 2 is left out here and is option 6
+        window = kbest_model.kbest_vector(r, z[v], LAYERS, mod, third_lane=False)
         trace = kbest_model.kbest_trace(r, z[v], LAYERS, mod)
         for index, key in enumerate(keys):
             paths = EXTRAS[key](trace, mod, r)

@@ -174,8 +174,9 @@ def sorted_llrs(cands, layers, mod, scale, nrec):
 def soft_vector(cands, layers, mod, scale, nrec, erase, perm):
     """32 internal LLRs (index l*8+b, original layer l) of one candidate window.
 
-    cands holds the 20 window slots in order, each (path, ped) or None, and in the
-    alternative slots a tuple of (a0, a1, ped) or None. Slot 0 is the best path.
+    cands holds the window slots as kbest_model.kbest_vector lists them, each (path, ped)
+    or None, and in the alternative slots a tuple of (a0, a1, ped) or None. Slot 0 is the
+    best path. Further (path, ped) entries may follow the window.
     perm gives the original real column of each sorted real position.
     """
     out = [0] * LLR_N
