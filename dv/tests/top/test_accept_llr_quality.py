@@ -95,19 +95,13 @@ async def llr_quality_256qam(dut):
     await run_quality(dut, spec.SLV_MOD_QAM256, SEED_LLR_QUALITY_256QAM)
 
 
-@bench.known_issue(
-    "b0, b1 and b2 at 0.0222, 0.0213 and 0.0202 against 0.02, missing counter-hypotheses above the last two levels at 9 dB")
 def test_llr_quality_16qam():
     run_top("test_accept_llr_quality", Path(__file__).parent, "llr_quality_16qam", SEED_LLR_QUALITY_16QAM)
 
 
-@bench.known_issue(
-    "b2 and b3 at 0.0233 and 0.0227 against 0.02, missing counter-hypotheses above the last two levels at 16 dB")
 def test_llr_quality_64qam():
     run_top("test_accept_llr_quality", Path(__file__).parent, "llr_quality_64qam", SEED_LLR_QUALITY_64QAM)
 
 
-@bench.known_issue(
-    "b2 to b6 at 0.0297, 0.0283, 0.0329, 0.0348 and 0.0204 against 0.02, missing counter-hypotheses above the last two levels at 22 dB")
 def test_llr_quality_256qam():
     run_top("test_accept_llr_quality", Path(__file__).parent, "llr_quality_256qam", SEED_LLR_QUALITY_256QAM)

@@ -22,7 +22,7 @@ SCALE = {spec.SLV_MOD_QPSK: 16, spec.SLV_MOD_QAM16: 1, spec.SLV_MOD_QAM64: 1, sp
 PRBS = {spec.SLV_MOD_QPSK: 12, spec.SLV_MOD_QAM16: 4, spec.SLV_MOD_QAM64: 4, spec.SLV_MOD_QAM256: 4}
 
 # The design's clip fraction on the last two levels may be at most this share of the model's
-# without the column-1 alternatives. With this traffic the model gives 0, 0.02 and 0.41 of it
+# without the column-1 alternatives. With this traffic the model gives 0, 0.025 and 0.47 of it
 # for 16-, 64- and 256-QAM.
 CLIP_RATIO_MAX = 0.5
 # QPSK keeps both column-1 values among the survivors or in the completed discarded path of
@@ -80,6 +80,25 @@ def last_levels(tile):
     return [(perm[j] // 2, 2 * t + perm[j] % 2) for j in (0, 1) for t in range(tile.alloc.mod + 1)]
 
 
+def third_lane_only(tile):
+    """(vector row, layer, bit) of every LLR whose counter-hypothesis only a lane-2 path carries."""
+    from model import kbest_model, qr_model, soft_model
+
+    h, y = lane_inputs(tile)
+    layers, mod = tile.alloc.layers, tile.alloc.mod
+    r, z, perm = qr_model.qr_tile(h, y, layers, mod)
+    found = []
+    for row, v in enumerate(tile.vectors):
+        d0, d1 = soft_model.min_distances(kbest_model.kbest_vector(r, z[v], layers, mod), mod)
+        r0, r1 = soft_model.min_distances(kbest_model.kbest_vector(r, z[v], layers, mod, third_lane=False), mod)
+        for j in range(2 * layers):
+            for t in range(mod + 1):
+                i = j * soft_model.COLUMN_BITS + t
+                if None in (r0[i], r1[i]) and None not in (d0[i], d1[i]):
+                    found.append((row, perm[j] // 2, 2 * t + perm[j] % 2))
+    return found
+
+
 def clip_figures(tiles, design_of):
     """Per modulation: bits of the last two levels, clipped ones in the design and in the model without
     column-1 alternatives, and LLRs of the whole tile that the column-1 alternatives change."""
@@ -128,6 +147,20 @@ async def counter_hypotheses_last_levels(dut):
     bench.figure("counter_tiles_differing_from_lane_model", mismatched, "0")
 
     failures = [f"{mismatched} of {len(tiles)} tiles differ from the bit-exact lane model"] if mismatched else []
+
+    # bits whose only counter-hypothesis is a lane-2 path, found with the models, must leave the clip value
+    lane2 = {}
+    for tile in tiles:
+        counts = lane2.setdefault(tile.alloc.mod, [0, 0])
+        for row, layer, bit in third_lane_only(tile):
+            counts[0] += 1
+            counts[1] += int(abs(tile.llrs[row, layer, bit]) < PORT_CLIP)
+    for mod, (found, inside) in sorted(lane2.items()):
+        name = ref.MOD_NAMES[mod].lower()
+        bench.figure(f"counter_{name}_llrs_with_lane2_counter_hypothesis_only", found)
+        bench.figure(f"counter_{name}_llrs_with_lane2_counter_hypothesis_only_inside_clip", inside, "> 0")
+        if not inside:
+            failures.append(f"{name}: none of {found} LLRs with a lane-2 counter-hypothesis only below the clip value")
     for mod, (bits, design, without, changed) in sorted(clip_figures(tiles, lambda tile: tile.llrs).items()):
         name = ref.MOD_NAMES[mod].lower()
         bench.figure(f"counter_{name}_last_levels_clipped_design", f"{design / bits:.3f}",

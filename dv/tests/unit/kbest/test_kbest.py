@@ -13,6 +13,7 @@ SEED_KBEST_ZERO_DIAG = 5102
 SEED_KBEST_SIM = 5104
 SEED_KBEST_RESET = 5105
 SEED_KBEST_COLUMN1 = {0: 5106, 1: 5107, 2: 5108, 3: 5109}
+SEED_KBEST_THIRD_LANE = 5110
 RESET_AFTER = 57
 COLUMN1_TRIES = 400
 # with one layer every column-1 value survives, and QPSK needs three layers for it to be pruned
@@ -24,11 +25,16 @@ ROOT_HANDOFF = 6
 PAIR_LEVEL_LAT = 8
 LEVEL_LAT = 13
 VEC_PERIOD = 10
-WINDOW_SLOTS = 20
+WINDOW_SLOTS = kbest_model.WINDOW_SLOTS
+LANES = kbest_model.LANES
 
 R_W, R_FRAC = 16, 7
 Z_W, Z_FRAC = 18, 7
 PAM_W, PED_W = 5, 24
+PATH_W = 8 * PAM_W
+# slot 1 is twice a path wide, because it carries three alternatives in window cycles 7 to 9
+LANE_LSB = (0, PATH_W, 3 * PATH_W)
+LANE_WIDTH = (PATH_W, 2 * PATH_W, PATH_W)
 
 # the review case: R = I, 16-QAM, levels 8..4 receive 1.0 and levels 3..1 receive 4.2
 REVIEW_Z = [538, 538, 538, 128, 128, 128, 128, 128]
@@ -43,6 +49,18 @@ TIED_Z = {
 }
 # the QPSK tie needs a small R00, so that the flips of column 0 cost less than those above
 QPSK_TIED_R00 = 32
+
+# R = I, every level receives 1.0, so the sorters of levels 4 to 7 hold equal distances
+THIRD_LANE_TIED_Z = [128] * 8
+# R = I with z at the largest code, so that every distance saturates and the sorters keep arrival order
+SATURATED_Z = [(1 << 17) - 1, -(1 << 17), (1 << 17) - 1, -(1 << 17)] * 2
+THIRD_LANE_TRIES = 400
+# last lane-2 window cycle that can be valid: the first active level has one parent, and with
+# QPSK levels 6 and 7 pop every child
+THIRD_LANE_LAST_CYCLE = {(3, 1): 5, (3, 2): 5, (3, 3): 5, (4, 0): 5, (4, 1): 9, (4, 2): 9, (4, 3): 9}
+# 16-QAM tiles whose search leaves two sorter entries at a level of lane 2. Only 16-QAM can do so
+# below the first active level, because its four parents run out of children within 10 pops.
+SHORT_TILES = 4
 
 RTL_LANE = slv_runner.RTL / "lane"
 RTL_CHK = slv_runner.RTL / "checkers"
@@ -206,21 +224,29 @@ async def drive(dut, schedule):
     dut.kb_in_first.value = 0
 
 
-def read_slot(dut, lane):
-    """Raw (valid, path bits, distance) of one lane, compared whole so that unused bits must be zero.
+def check_ports(dut):
+    widths = (len(dut.kb_cand_valid), len(dut.kb_cand_path), len(dut.kb_cand_ped))
+    assert widths == (LANES, sum(LANE_WIDTH), LANES * PED_W), f"candidate bus widths {widths}"
 
-    Slot 1 is wider than a path, because it carries three alternatives in window cycles 7 to 9.
-    """
+
+def read_slot(dut, lane):
+    """Raw (valid, path bits, distance) of one lane, compared whole so that unused bits must be zero."""
     valid = (int(dut.kb_cand_valid.value) >> lane) & 1
-    width = 8 * PAM_W if lane == 0 else len(dut.kb_cand_path) - 8 * PAM_W
-    path_bits = (int(dut.kb_cand_path.value) >> (lane * 8 * PAM_W)) & ((1 << width) - 1)
+    path_bits = (int(dut.kb_cand_path.value) >> LANE_LSB[lane]) & ((1 << LANE_WIDTH[lane]) - 1)
     ped = (int(dut.kb_cand_ped.value) >> (lane * PED_W)) & ((1 << PED_W) - 1)
     return (valid, path_bits, ped)
 
 
+def read_cycle(dut, window, cycle):
+    for lane in range(LANES):
+        window[kbest_model.slot_index(cycle, lane)] = read_slot(dut, lane)
+
+
 async def collect(dut, count, timeout):
-    """Start cycles relative to the first rising edge and the 20 slots of each window."""
+    """Start cycles relative to the first rising edge and the slots of each window in model order."""
+    check_ports(dut)
     windows = []
+    filled = []
     starts = []
     inputs = []
     cycle = 0
@@ -230,15 +256,63 @@ async def collect(dut, count, timeout):
             inputs.append(cycle)
         if int(dut.kb_cand_start.value):
             starts.append(cycle)
-            windows.append([])
-        for w in windows:
-            if len(w) < WINDOW_SLOTS:
-                w.extend([read_slot(dut, 0), read_slot(dut, 1)])
+            windows.append([None] * WINDOW_SLOTS)
+            filled.append(0)
+        for n, window in enumerate(windows):
+            if filled[n] < VEC_PERIOD:
+                read_cycle(dut, window, filled[n])
+                filled[n] += 1
         cycle += 1
-    while windows and len(windows[-1]) < WINDOW_SLOTS:
+    while filled and filled[-1] < VEC_PERIOD:
         await RisingEdge(dut.clk)
-        windows[-1].extend([read_slot(dut, 0), read_slot(dut, 1)])
+        read_cycle(dut, windows[-1], filled[-1])
+        filled[-1] += 1
     return inputs, starts, windows
+
+
+def check_idle_levels(windows, schedule):
+    """Lane 2 is never valid in window cycles 0 and 1, nor for a level above twice the layer count."""
+    for v, (window, item) in enumerate(zip(windows, schedule)):
+        layers = item[4]
+        for cycle in range(VEC_PERIOD):
+            level = 4 + (cycle - 2) // 2
+            if cycle < 2 or level > 2 * layers:
+                word = window[kbest_model.slot_index(cycle, 2)]
+                assert word == (0, 0, 0), f"vector {v} layers {layers} window cycle {cycle}: lane 2 holds {word}"
+
+
+def third_lane_counts(decoded, schedule):
+    """Valid lane-2 slots by (layers, modulation, window cycle)."""
+    counts = {}
+    for window, item in zip(decoded, schedule):
+        for cycle in range(VEC_PERIOD):
+            key = (item[4], item[5], cycle)
+            counts[key] = counts.get(key, 0) + (window[kbest_model.slot_index(cycle, 2)] is not None)
+    return counts
+
+
+def short_levels(r, z, layers, mod):
+    """Levels of lane 2 whose sorter holds two entries after the pops, one short of the third rank."""
+    trace = kbest_model.kbest_trace(r, z, layers, mod)
+    return [level for level in kbest_model.THIRD_LANE_LEVELS if len(kbest_model.select(trace[level][2])[1]) == 2]
+
+
+def short_tiles():
+    """16-QAM tiles with a vector whose lane-2 level has two sorter entries left, and the number of such levels."""
+    rng = np.random.default_rng(SEED_KBEST_THIRD_LANE)
+    tiles = []
+    found = 0
+    for _ in range(THIRD_LANE_TRIES):
+        if len(tiles) == SHORT_TILES:
+            break
+        layers = 3 + len(tiles) % 2
+        r, zs = channel_vectors(rng, layers, 1, float(rng.uniform(0.0, 25.0)), 4)
+        count = sum(len(short_levels(r, z, layers, 1)) for z in zs)
+        if count:
+            tiles.append((r, zs, layers, 1))
+            found += count
+    assert len(tiles) == SHORT_TILES, f"{len(tiles)} tiles found in {THIRD_LANE_TRIES}"
+    return tiles, found
 
 
 def describe(index, word):
@@ -249,6 +323,12 @@ def describe(index, word):
     if index in kbest_model.alternative_slots():
         return f"alternatives {slot} (path {path_bits:#x})"
     return f"{slot[0]} ped {slot[1]}"
+
+
+def slot_name(index):
+    if index >= kbest_model.THIRD_LANE_BASE:
+        return f"cycle {index - kbest_model.THIRD_LANE_BASE} lane 2"
+    return f"cycle {index // 2} lane {index % 2}"
 
 
 async def run_vectors(dut, tiles, gap=0):
@@ -266,9 +346,10 @@ async def run_vectors(dut, tiles, gap=0):
                 errors += 1
                 if errors < 12:
                     _, _, _, _, layers, mod = schedule[v]
-                    dut._log.error(f"vector {v} layers {layers} mod {mod} slot {slot}: "
+                    dut._log.error(f"vector {v} layers {layers} mod {mod} {slot_name(slot)}: "
                                    f"rtl {describe(slot, got[slot])} model {describe(slot, want)}")
     assert errors == 0, f"{errors} slot mismatches"
+    check_idle_levels(windows, schedule)
     decoded = [[kbest_model.slot_from_word(slot, *word) for slot, word in enumerate(window)] for window in windows]
     return decoded, expected
 
@@ -288,7 +369,58 @@ async def random_full_rate(dut):
                     _, z = random_channel(rng, layers, mod, float(rng.uniform(5.0, 30.0)))
                     zs.append(z)
                 tiles.append((r, zs, layers, mod))
-    await run_vectors(dut, tiles)
+    decoded, _ = await run_vectors(dut, tiles)
+
+    # every lane-2 slot that can hold a path must have been seen valid
+    counts = third_lane_counts(decoded, tile_schedule(tiles))
+    for (layers, mod), last in THIRD_LANE_LAST_CYCLE.items():
+        for cycle in range(2, last + 1):
+            assert counts[(layers, mod, cycle)] > 0, f"layers {layers} mod {mod} cycle {cycle}: lane 2 never valid"
+    dut._log.info("valid lane-2 slots of four layers by modulation: %s",
+                  [sum(counts[(4, mod, cycle)] for cycle in range(VEC_PERIOD)) for mod in range(4)])
+
+
+@cocotb.test()
+async def third_lane_paths(dut):
+    """Directed ties and saturation on R = I, and tiles whose lane-2 levels run short of sorter entries."""
+    await reset(dut)
+    eye = [[128 if i == j else 0 for j in range(8)] for i in range(8)]
+    tied = [(eye, [THIRD_LANE_TIED_Z] * 4, 4, mod) for mod in range(1, 4)]
+    saturated = [(eye, [SATURATED_Z] * 4, 4, mod) for mod in range(4)]
+    short, count = short_tiles()
+    dut._log.info(f"{count} 16-QAM levels with two sorter entries left")
+    # 256-QAM leaves one entry at the first active level, which is level 4 with two layers
+    single = [(eye, [THIRD_LANE_TIED_Z] * 4, 2, 3)]
+    tiles = tied + saturated + short + single
+    decoded, _ = await run_vectors(dut, tiles)
+
+    def lane2(window):
+        return [window[kbest_model.slot_index(cycle, 2)] for cycle in range(VEC_PERIOD)]
+
+    # tied sorters fill every slot, saturated ones those of levels 4 and 5 at the largest distance
+    groups = np.cumsum([0] + [4 * len(group) for group in (tied, saturated, short, single)])
+    for v in range(groups[0], groups[1]):
+        assert all(slot is not None for slot in lane2(decoded[v])[2:]), f"vector {v}: tied sorters leave lane 2 empty"
+    for v in range(groups[1], groups[2]):
+        slots = lane2(decoded[v])[2:6]
+        assert all(slot is not None and slot[1] == kbest_model.PED_MAX for slot in slots), f"vector {v}: {slots}"
+
+    # two entries left: rank 2 valid, rank 3 invalid
+    schedule = tile_schedule(tiles)
+    checked = 0
+    for v in range(groups[2], groups[3]):
+        _, _, r, z, layers, mod = schedule[v]
+        for level in short_levels(r, z, layers, mod):
+            slots = lane2(decoded[v])
+            assert slots[kbest_model.third_lane_cycle(level, 2)] is not None, f"vector {v} level {level}"
+            assert slots[kbest_model.third_lane_cycle(level, 3)] is None, f"vector {v} level {level}"
+            checked += 1
+    assert checked == count
+
+    # one entry left: slot 1 holds it, lane 2 stays empty
+    for v in range(groups[3], groups[4]):
+        assert decoded[v][kbest_model.slot_index(2, 1)] is not None
+        assert all(slot is None for slot in lane2(decoded[v]))
 
 
 @cocotb.test()
@@ -401,5 +533,5 @@ def test_kbest():
     checkers = [RTL_CHK / "slv_kbest_chk.sv", RTL_CHK / "slv_ped_sort_chk.sv"]
     slv_runner.run("kbest", "slv_kbest", "test_kbest", Path(__file__).parent, sources, SEED_KBEST_SIM,
                    extra_sources=checkers,
-                   testcase=["random_full_rate", "column1_alternatives", "review_case_completion", "zero_diagonal",
-                             "level_latency", "reset_mid_traffic"])
+                   testcase=["random_full_rate", "third_lane_paths", "column1_alternatives", "review_case_completion",
+                             "zero_diagonal", "level_latency", "reset_mid_traffic"])

@@ -11,6 +11,8 @@ SEED_MODEL_ORDER = 5113
 SEED_MODEL_ALTERNATIVES = 5114
 SEED_MODEL_COLUMN1 = 5115
 SEED_MODEL_CLIPPED = 5116
+SEED_MODEL_THIRD_LANE = 5117
+SEED_MODEL_THIRD_LANE_CLIPPED = 5118
 VECTORS = 200
 FLOAT_AGREEMENT = 0.95
 CLIPPED_SNR_DB = 20.0
@@ -53,7 +55,7 @@ def test_slot_distances_are_full_length():
             assert ped == direct_ped(r, z, path, layers)
             # survivors and column-0 alternatives never beat the hard decision, completed discarded paths and
             # column-1 alternatives whose column-1 symbol was pruned at level 2 can
-            if index % 2 == 0 or column == 0:
+            if index < kbest_model.THIRD_LANE_BASE and index % 2 == 0 or column == 0:
                 assert ped >= slots[0][1]
             checked += 1
     assert checked > VECTORS * 10
@@ -153,6 +155,104 @@ def test_column1_alternatives_fill_missing_counter_hypotheses():
     for mod in (1, 2, 3):
         assert missing["without"][mod] > 0
         assert missing["with"][mod] <= missing["without"][mod] // 4
+
+
+def next_children(r, z, mod, level, trace):
+    """Distance and path of every parent's first unpopped child at an active level, from the survivors' paths."""
+    survivors, _, children, parents = trace[level]
+    column = level - 1
+    popped = [0] * len(children)
+    for entry in survivors:
+        if entry is not None:
+            popped[entry[1]] += 1
+    left = []
+    for tag, parent in enumerate(parents):
+        if parent is None or popped[tag] >= len(children[tag]):
+            continue
+        c = z[column] - sum(r[column][k] * parent.syms[k] for k in range(column + 1, 8))
+        symbol = zigzag(c, r[column][column], mod)[popped[tag]]
+        left.append((min(parent.ped + ((c - r[column][column] * symbol) ** 2 >> 6), kbest_model.PED_MAX),
+                     parent.syms[:column] + [symbol] + parent.syms[column + 1:]))
+    return sorted(left, key=lambda entry: entry[0])
+
+
+def first_child_completion(r, z, path, level, mod):
+    """Columns below `level` by the nearest point of each cancelled row, from the top down."""
+    path = list(path)
+    for column in range(level - 2, -1, -1):
+        c = z[column] - sum(r[column][k] * path[k] for k in range(column + 1, 8))
+        path[column] = zigzag(c, r[column][column], mod)[0]
+    return path
+
+
+def test_third_lane_ranks_and_completion():
+    """Lane 2 rebuilt from the survivors alone: the second and third smallest next children, completed.
+
+    Ties between the next children are left to the search's own order, so a tied rank only has to
+    match in distance and be one of the tied paths.
+    """
+    rng = np.random.default_rng(SEED_MODEL_THIRD_LANE)
+    present = [0] * 4
+    for n in range(2 * VECTORS):
+        layers, mod = 1 + n % 4, (n // 4) % 4
+        r, z = random_channel(rng, layers, mod, float(rng.uniform(0.0, 30.0)))
+        slots = kbest_model.kbest_vector(r, z, layers, mod)
+        trace = kbest_model.kbest_trace(r, z, layers, mod)
+        assert slots[kbest_model.slot_index(0, 2)] is None and slots[kbest_model.slot_index(1, 2)] is None
+        for level in kbest_model.THIRD_LANE_LEVELS:
+            left = next_children(r, z, mod, level, trace) if level <= 2 * layers else []
+            for rank in kbest_model.THIRD_LANE_RANKS:
+                slot = slots[kbest_model.slot_index(kbest_model.third_lane_cycle(level, rank), 2)]
+                if len(left) < rank:
+                    assert slot is None, f"vector {n} level {level} rank {rank}: {slot} from {len(left)} entries"
+                    continue
+                assert slot is not None, f"vector {n} level {level} rank {rank}: missing"
+                path, ped = slot
+                distance = left[rank - 1][0]
+                tied = [entry[1] for entry in left if entry[0] == distance]
+                assert path[level - 1:] in [entry[level - 1:] for entry in tied], f"vector {n} level {level}"
+                assert all(path[j] == 0 for j in range(2 * layers, 8))
+                assert path == first_child_completion(r, z, path, level, mod), f"vector {n} level {level} rank {rank}"
+                assert ped == direct_ped(r, z, path, layers)
+                present[mod] += 1
+    print(f"lane-2 paths by modulation: {present}")
+    assert all(count > VECTORS // 4 for count in present)
+
+
+def test_third_lane_keeps_lanes_0_and_1():
+    rng = np.random.default_rng(SEED_MODEL_THIRD_LANE + 10)
+    for n in range(VECTORS):
+        layers, mod = 1 + n % 4, (n // 4) % 4
+        r, z = random_channel(rng, layers, mod, float(rng.uniform(0.0, 30.0)))
+        full = kbest_model.kbest_vector(r, z, layers, mod)
+        without = kbest_model.kbest_vector(r, z, layers, mod, third_lane=False)
+        assert full[:kbest_model.THIRD_LANE_BASE] == without[:kbest_model.THIRD_LANE_BASE]
+        assert without[kbest_model.THIRD_LANE_BASE:] == [None] * kbest_model.WINDOW_CYCLES
+        if layers <= 2:
+            assert full == without
+
+
+def test_third_lane_fills_missing_counter_hypotheses():
+    """Bits of columns 2 to 7 without a counter-hypothesis become rarer at four layers, and never more common."""
+    from model import soft_model
+
+    rng = np.random.default_rng(SEED_MODEL_THIRD_LANE_CLIPPED)
+    missing = {"with": [0] * 4, "without": [0] * 4}
+    for n in range(VECTORS):
+        mod = n % 4
+        r, z = random_channel(rng, 4, mod, CLIPPED_SNR_DB)
+        counts = {}
+        for key, third_lane in (("with", True), ("without", False)):
+            slots = kbest_model.kbest_vector(r, z, 4, mod, third_lane=third_lane)
+            d0, d1 = soft_model.min_distances(slots, mod)
+            counts[key] = sum(d0[i] is None or d1[i] is None
+                              for j in range(2, 8) for i in range(4 * j, 4 * j + mod + 1))
+            missing[key][mod] += counts[key]
+        assert counts["with"] <= counts["without"]
+    print(f"columns 2 to 7, bits without a counter-hypothesis by modulation: with {missing['with']}, "
+          f"without the third lane {missing['without']}")
+    for mod in (1, 2, 3):
+        assert missing["with"][mod] < missing["without"][mod]
 
 
 def test_float_kbest_matches_exhaustive_search():

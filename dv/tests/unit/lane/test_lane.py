@@ -14,6 +14,8 @@ SEED_LANE_CORNER = 5202
 SEED_LANE_B6_ALTERNATIVE = 5203
 SEED_LANE_COLUMN1 = {0: 5204, 1: 5205, 2: 5206, 3: 5207}
 SEED_LANE_COLUMN1_IDLE = 5208
+SEED_LANE_THIRD_LANE = {0: 5209, 1: 5210, 2: 5211, 3: 5212}
+SEED_LANE_THIRD_LANE_IDLE = 5213
 B6_TILES = 12
 B6_TRIES = 200
 B6_BIT = 3
@@ -21,6 +23,10 @@ COLUMN1_TILES = 4
 COLUMN1_TRIES = 300
 # QPSK keeps both column-1 values among the survivors unless the noise is high
 COLUMN1_SNR_DB = {0: (0.0, 8.0), 1: (10.0, 22.0), 2: (16.0, 28.0), 3: (22.0, 34.0)}
+THIRD_LANE_TILES = 3
+THIRD_LANE_TRIES = 100
+# lane 2 holds paths only with three or four layers, and with QPSK only with four, at a low SNR
+THIRD_LANE_SNR_DB = {0: (0.0, 8.0), 1: (8.0, 20.0), 2: (14.0, 26.0), 3: (20.0, 32.0)}
 
 RTL_DIR = slv_runner.RTL
 LANE_SOURCES_NEEDED = ("slv_qr.v", "slv_kbest.v", "slv_ped_sort.v", "slv_soft.v", "slv_lane.v")
@@ -279,6 +285,65 @@ async def lane_column1_alternatives(dut):
     relaxed_without = sum(1 for _, _, _, llr in changed if abs(llr) == LLR_MAX)
     dut._log.info("%d llrs changed by the column-1 alternatives, %d of them at the clip value without them",
                   len(changed), relaxed_without)
+
+
+def third_lane_only(tile):
+    """(vector, llr index, llr without lane 2) of every bit whose counter-hypothesis only lane 2 carries."""
+    from model import kbest_model, lane_model, qr_model, soft_model
+
+    layers, mod = tile["layers"], tile["mod"]
+    r, z, perm = qr_model.qr_tile(tile["h"], tile["y"], layers, mod)
+    without = lane_model.lane_tile(tile["h"], tile["y"], layers, mod, tile["scale"], tile["nrec"], tile["erase"],
+                                   third_lane=False)
+    cases = []
+    for v in range(4):
+        d0, d1 = soft_model.min_distances(kbest_model.kbest_vector(r, z[v], layers, mod), mod)
+        r0, r1 = soft_model.min_distances(kbest_model.kbest_vector(r, z[v], layers, mod, third_lane=False), mod)
+        for j in range(2 * layers):
+            for t in range(mod + 1):
+                i = j * soft_model.COLUMN_BITS + t
+                if None in (r0[i], r1[i]) and None not in (d0[i], d1[i]):
+                    index = soft_model.output_index(perm[j], t)
+                    cases.append((v, index, without[v][index]))
+    return cases
+
+
+@cocotb.test()
+async def lane_third_lane_counter_hypotheses(dut):
+    """Tiles of every modulation in which a lane-2 path is the only counter-hypothesis of some bits."""
+    rng = np.random.default_rng(SEED_LANE_THIRD_LANE_IDLE)
+    tiles = []
+    marked = []
+    for mod in range(4):
+        draw = np.random.default_rng(SEED_LANE_THIRD_LANE[mod])
+        found = 0
+        for _ in range(THIRD_LANE_TRIES):
+            if found == THIRD_LANE_TILES:
+                break
+            layers = 4 if mod == 0 else 4 - found % 2
+            snr = float(draw.uniform(*THIRD_LANE_SNR_DB[mod]))
+            h, y = random_tile(draw, layers, mod, snr)
+            tile = {"h": h, "y": y, "layers": layers, "mod": mod, "scale": int(draw.integers(2, 16)),
+                    "nrec": nrec_for(draw, snr), "erase": 0}
+            cases = third_lane_only(tile)
+            if cases:
+                marked += [(len(tiles), *case) for case in cases]
+                tiles.append(tile)
+                found += 1
+        assert found == THIRD_LANE_TILES, f"modulation {mod}: {found} tiles in {THIRD_LANE_TRIES} drawn"
+    starts = [5 + spec.SLV_LANE_PERIOD * n for n in range(len(tiles))]
+    seen = await run_tiles(dut, tiles, starts, rng)
+    check(dut, tiles, starts, seen)
+
+    # without lane 2 these bits take the relaxed value
+    inside = 0
+    for n, v, index, llr_without in marked:
+        got = seen[4 * n + v][1][index]
+        assert abs(llr_without) == LLR_MAX, f"tile {n} vector {v} llr {index}: {llr_without} without lane 2"
+        inside += abs(got) < LLR_MAX
+    dut._log.info("%d llrs whose counter-hypothesis only lane 2 carries, %d of them inside the clip range",
+                  len(marked), inside)
+    assert inside > len(marked) // 2
 
 
 def test_lane():

@@ -20,12 +20,15 @@ RES_CLAMP = 32767
 
 
 def best_path(slots):
-    """Smallest distance among the window's full paths, the first in window order on ties."""
+    """Smallest distance among the full paths of lanes 0 and 1, the first in window order on ties.
+
+    The quality record reads two candidate lanes only, so lane 2 never supplies the best path.
+    """
     from model import kbest_model
 
     alternatives = set(kbest_model.alternative_slots())
     best = None
-    for index, slot in enumerate(slots):
+    for index, slot in enumerate(slots[:kbest_model.THIRD_LANE_BASE]):
         if slot is None or index in alternatives:
             continue
         path, ped = slot

@@ -20,9 +20,10 @@ SEED_SOFT_FLOAT = 5105
 SEED_SOFT_RESET = 5106
 SEED_SOFT_ZERO_GAIN = 5107
 SEED_SOFT_ALTERNATIVES = 5108
+SEED_SOFT_THIRD_LANE = 5109
 
-SLOTS = 20
-PER_CYCLE = 2
+SLOTS = kbest_model.WINDOW_SLOTS
+PER_CYCLE = kbest_model.LANES
 PERIOD = 10
 PAM_W = 5
 PED_W = 24
@@ -33,8 +34,15 @@ MOD_NAMES = ("QPSK", "16QAM", "64QAM", "256QAM")
 MOD_ORDER = (4, 16, 64, 256)
 RTL_DIR = slv_runner.RTL
 ALT_SLOTS = kbest_model.alternative_slots()
-PATH_SLOTS = [k for k in range(SLOTS) if k not in ALT_SLOTS]
+# lane 2 is never valid in window cycles 0 and 1
+IDLE_SLOTS = [kbest_model.slot_index(cycle, 2) for cycle in (0, 1)]
+PATH_SLOTS = [k for k in range(SLOTS) if k not in ALT_SLOTS and k not in IDLE_SLOTS]
+THIRD_LANE = range(kbest_model.THIRD_LANE_BASE, SLOTS)
 PATH_W = 8 * PAM_W
+# slot 1 is twice a path wide, because it carries three alternatives in window cycles 7 to 9
+LANE_LSB = (0, PATH_W, 3 * PATH_W)
+LANE_WIDTH = (PATH_W, 2 * PATH_W, PATH_W)
+THIRD_LANE_WINDOWS = 16
 # real columns in sorted order with the I and Q columns of every layer apart
 SPLIT_PERM = [3, 0, 6, 1, 2, 7, 4, 5]
 SPLIT_WINDOWS = 12
@@ -101,7 +109,9 @@ def random_window(rng, layers, mod, invalid_prob=0.2, spread_log2=None):
 
     cands = [(random_path(rng, layers, mod), best)]
     for k in range(1, SLOTS):
-        if k in ALT_SLOTS:
+        if k in IDLE_SLOTS:
+            cands.append(None)
+        elif k in ALT_SLOTS:
             # slot 19 never holds a third alternative
             fields = kbest_model.ALT_FIELDS - (k == ALT_SLOTS[-1])
             entries = tuple(None if n >= fields or rng.random() < invalid_prob
@@ -157,6 +167,7 @@ def schedule(items, gaps):
 
 async def run_windows(dut, items, starts, rng, reset_cycles=(), probe=None):
     """Drive the windows at their start cycles and return the outputs seen, by cycle."""
+    check_ports(dut)
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     dut.rst_n.value = 0
     idle(dut, rng)
@@ -193,9 +204,9 @@ def random_bits(rng, width):
     return value
 
 
-def slot_width(dut, s):
-    """Slot 1 of the path bus is wider than a path, because it carries three alternatives."""
-    return PATH_W if s == 0 else len(dut.kb_cand_path) - PATH_W
+def check_ports(dut):
+    widths = (len(dut.kb_cand_valid), len(dut.kb_cand_path), len(dut.kb_cand_ped))
+    assert widths == (PER_CYCLE, sum(LANE_WIDTH), PER_CYCLE * PED_W), f"candidate bus widths {widths}"
 
 
 def idle(dut, rng):
@@ -203,7 +214,7 @@ def idle(dut, rng):
     dut.kb_cand_start.value = 0
     dut.kb_cand_valid.value = 0
     dut.kb_cand_path.value = random_bits(rng, len(dut.kb_cand_path))
-    dut.kb_cand_ped.value = int(rng.integers(0, 1 << 48))
+    dut.kb_cand_ped.value = random_bits(rng, len(dut.kb_cand_ped))
     dut.soft_in_layers.value = int(rng.integers(0, 8))
     dut.soft_in_mod.value = int(rng.integers(0, 4))
     dut.soft_in_scale.value = int(rng.integers(0, 256))
@@ -217,15 +228,15 @@ def drive_window_cycle(dut, item, c, rng):
     path_word = 0
     ped_word = 0
     for s in range(PER_CYCLE):
-        index = c * PER_CYCLE + s
+        index = kbest_model.slot_index(c, s)
         cand = item["cands"][index]
         if cand is None:
-            path_bits = random_bits(rng, slot_width(dut, s))
+            path_bits = random_bits(rng, LANE_WIDTH[s])
             ped = int(rng.integers(0, 1 << 24))
         else:
             valid |= 1 << s
             path_bits, ped = pack_slot(index, cand)
-        path_word |= path_bits << (s * PATH_W)
+        path_word |= path_bits << LANE_LSB[s]
         ped_word |= ped << (s * PED_W)
     dut.kb_cand_valid.value = valid
     dut.kb_cand_path.value = path_word
@@ -336,7 +347,7 @@ async def soft_relaxed_clip(dut):
             path = list(best)
             path[0] = int(rng.choice(pam_levels(mod)))
             ped = base + 1 + int(rng.integers(0, 1 << 12))
-            if k % 3 == 1:
+            if k % 3 == 1 or k in IDLE_SLOTS:
                 cands.append(None)
             elif k in ALT_SLOTS:
                 cands.append(((path[0], best[1], ped), None, None))
@@ -527,7 +538,9 @@ def split_window(rng, mod):
     base = int(rng.integers(1 << 12, 1 << 18))
     cands = [(best, base)]
     for k in range(1, SLOTS):
-        if k in ALT_SLOTS:
+        if k in IDLE_SLOTS:
+            cands.append(None)
+        elif k in ALT_SLOTS:
             fields = kbest_model.ALT_FIELDS - (k == ALT_SLOTS[-1])
             cands.append(tuple(random_alternative(rng, mod, best, base + int(rng.integers(-(1 << 11), 1 << 12)))
                                if n < fields else None for n in range(kbest_model.ALT_FIELDS)))
@@ -599,6 +612,83 @@ async def soft_alternatives_split_columns(dut):
         decided_elsewhere += sum(got[i] != reduced[i] for i in outer)
     dut._log.info("%d llrs of real columns 2 to 7 changed by the alternatives", decided_elsewhere)
     assert decided_elsewhere > 0
+
+
+def third_lane_window(rng, layers, mod):
+    """Lanes 0 and 1 vary only sorted positions 0 and 1, lane 2 only the positions above.
+
+    The bits of positions 2 and up then find their counter-hypotheses in lane 2 alone. Lane-2
+    distances reach below the best path's and repeat those of lanes 0 and 1 in the same cycle.
+    """
+    best = random_path(rng, layers, mod)
+    base = int(rng.integers(1 << 12, 1 << 18))
+    cands = [(best, base)]
+    for k in range(1, SLOTS):
+        if k in IDLE_SLOTS or rng.random() < 0.15:
+            cands.append(None)
+        elif k in ALT_SLOTS:
+            fields = kbest_model.ALT_FIELDS - (k == ALT_SLOTS[-1])
+            cands.append(tuple(random_alternative(rng, mod, best, base + int(rng.integers(0, 1 << 12)))
+                               if n < fields else None for n in range(kbest_model.ALT_FIELDS)))
+        elif k in THIRD_LANE and layers > 1:
+            path = list(best)
+            for j in rng.choice(range(2, 2 * layers), size=min(2, 2 * layers - 2), replace=False):
+                path[j] = int(rng.choice(pam_levels(mod)))
+            cycle = k - kbest_model.THIRD_LANE_BASE
+            beside = cands[kbest_model.slot_index(cycle, 0)]
+            if beside is not None and rng.random() < 0.2:
+                ped = beside[1]
+            else:
+                ped = base + int(rng.integers(-(1 << 10), 1 << 12))
+            cands.append((path, ped))
+        elif k in THIRD_LANE:
+            cands.append((random_path(rng, layers, mod), base + int(rng.integers(-(1 << 10), 1 << 12))))
+        else:
+            path = list(best)
+            path[int(rng.integers(0, 2))] = int(rng.choice(pam_levels(mod)))
+            cands.append((path, base + int(rng.integers(0, 1 << 12))))
+    scale = int(rng.integers(8, 32))
+    nrec = soft_model.nrec_code(int(rng.integers(1 << 15, 1 << 16)), -4 + int(np.log2((2, 10, 42, 170)[mod])))
+    return make_item(cands, layers, mod, scale, nrec, 0, random_perm(rng, layers))
+
+
+def without_third_lane(cands):
+    return [None if k in THIRD_LANE else cand for k, cand in enumerate(cands)]
+
+
+@cocotb.test()
+async def soft_third_lane_minima(dut):
+    """Lane 2 takes part in the minima of every bit, and carries the only counter-hypothesis of some bits."""
+    rng = np.random.default_rng(SEED_SOFT_THIRD_LANE)
+    items = [third_lane_window(rng, 1 + n % 4, (n // 4) % 4) for n in range(THIRD_LANE_WINDOWS)]
+    starts = schedule(items, [0] * len(items))
+    seen = await run_windows(dut, items, starts, rng)
+    check_against_model(dut, items, starts, seen)
+
+    only = 0
+    changed = 0
+    for n, (item, (_, got)) in enumerate(zip(items, seen)):
+        for index, sign in max_log_signs(item).items():
+            if abs(sign) == LLR_MAX:
+                assert got[index] == sign, f"vector {n} llr {index}: {got[index]}, relaxed {sign}"
+            else:
+                assert int(np.sign(got[index])) in (sign, 0), f"vector {n} llr {index}: {got[index]}, sign {sign}"
+        reduced = without_third_lane(item["cands"])
+        d0, d1 = soft_model.min_distances(item["cands"], item["mod"])
+        r0, r1 = soft_model.min_distances(reduced, item["mod"])
+        for j in range(2 * item["layers"]):
+            for t in range(item["mod"] + 1):
+                i = j * soft_model.COLUMN_BITS + t
+                if None in (r0[i], r1[i]) and None not in (d0[i], d1[i]):
+                    only += 1
+                    value = got[soft_model.output_index(item["perm"][j], t)]
+                    assert abs(value) < LLR_MAX, f"vector {n} position {j} bit {t}: {value} at the clip value"
+        llr = soft_model.soft_vector(reduced, item["layers"], item["mod"], item["scale"], item["nrec"], 0,
+                                     item["perm"])
+        changed += sum(a != b for a, b in zip(got, llr))
+    dut._log.info("%d bits with a counter-hypothesis in lane 2 only, %d llrs changed by lane 2", only, changed)
+    assert only > THIRD_LANE_WINDOWS
+    assert changed > only
 
 
 def test_soft():
