@@ -166,9 +166,10 @@ b7) over all layers, vectors and the three SNRs, and each test prints it per
 SNR together with the fraction of clipped design LLRs and of small reference
 LLRs.
 
-The search completes the discarded paths of every level, and every bit of the
-last two real levels has an alternative whenever one exists among the
-children of the best path's parent or grandparent. A counter-hypothesis can
+The search completes the best discarded path of every level and the second
+and third best of levels 4 to 7, and every bit of the last two real levels
+has an alternative whenever one exists among the children of the best path's
+parent or grandparent. A counter-hypothesis can
 then be missing only when it lies far from every path that the search kept,
 and a distant counter-hypothesis means a large reference LLR as well. Clipped
 LLRs against a small reference should therefore be rare at every bit position,
@@ -227,34 +228,34 @@ shared, loaded 8-core machine.
      - Ratio
      - Ratio of float K=10, norm order
    * - 16-QAM 9 dB
-     - 0.9935
-     - 6.03e-2
+     - 0.9937
+     - 6.00e-2
      - 5.71e-2 (ML)
-     - 1.055
+     - 1.050
      - 1.022
    * - 16-QAM 12 dB
-     - 0.9980
-     - 1.64e-2
+     - 0.9982
+     - 1.62e-2
      - 1.55e-2 (ML)
-     - 1.058
+     - 1.046
      - 1.064
    * - 16-QAM 15 dB
-     - 0.9994
-     - 2.26e-3
+     - 0.9995
+     - 2.11e-3
      - 1.95e-3 (ML)
-     - 1.159
+     - 1.079
      - 1.683
    * - 64-QAM 16 dB
-     - 0.9862
-     - 6.12e-2
+     - 0.9871
+     - 6.04e-2
      - 5.56e-2 (K=64)
-     - 1.101
+     - 1.086
      - 1.099
    * - 64-QAM 19 dB
-     - 0.9971
-     - 1.60e-2
+     - 0.9977
+     - 1.54e-2
      - 1.48e-2 (K=64)
-     - 1.080
+     - 1.039
      - 1.127
    * - 64-QAM 22 dB
      - 0.9994
@@ -263,39 +264,45 @@ shared, loaded 8-core machine.
      - 0.989
      - 1.411
    * - 256-QAM 22 dB
-     - 0.9892
-     - 5.70e-2
+     - 0.9901
+     - 5.69e-2
      - 5.43e-2 (K=64)
-     - 1.050
+     - 1.047
      - 1.033
    * - 256-QAM 25 dB
-     - 0.9917
-     - 2.30e-2
+     - 0.9928
+     - 2.26e-2
      - 1.94e-2 (K=64)
-     - 1.188
+     - 1.170
      - 1.183
    * - 256-QAM 28 dB
-     - 0.9973
-     - 4.53e-3
+     - 0.9976
+     - 4.26e-3
      - 2.67e-3 (K=64)
-     - 1.698
+     - 1.599
      - 2.110
 
-The sign agreement target (99% against ML) is met for 16-QAM at every SNR.
-The BER ratio target of 1.25 is met at every SNR of 16-QAM and 64-QAM and at
-the two lower SNRs of 256-QAM, and missed at 256-QAM and 28 dB with 1.698.
-The last column is the floating-point K-best at K=10 with the column norm
-order that the QR engine used before the detection order, on the same
-vectors. The floating-point search with the detection order gives 1.45 at
-256-QAM and 28 dB (QR engine chapter, detection order study), so the rest of
-that miss comes from the fixed-point QR and search at 256-QAM. Zero LLRs
-(counted as errors) were at most 0.4% of the LLRs at the lowest SNR and
-below 0.01% at the highest.
+The soft-accuracy tests were run again, like the LLR quality tests, on the
+RTL with the third candidate lane, and the table holds those figures. The
+sign agreement target (99% against ML) is met for 16-QAM at every SNR. The
+BER ratio target of 1.25 is met at every SNR of 16-QAM and 64-QAM and at the
+two lower SNRs of 256-QAM, and missed at 256-QAM and 28 dB with 1.599 (275
+against 172 errors, 292 before the third lane). The third lane lowered the
+design's bit errors at eight of the nine SNRs and left 64-QAM at 22 dB
+unchanged. The last column is the floating-point K-best at K=10 with the
+column norm order that the QR engine used before the detection order, on the
+same vectors. The floating-point search with the detection order gives 1.45
+at 256-QAM and 28 dB (QR engine chapter, detection order study), so the rest
+of that miss comes from the fixed-point QR and search at 256-QAM. Zero LLRs
+(counted as errors) were at most 0.53% of the LLRs at the lowest SNR
+(16-QAM, 9 dB) and at most 0.02% at the highest.
 
-The LLR quality tests were run on the RTL of commit afcfb3b, with the
-counter-hypotheses of the last two real levels, with their own seeds and one
-test per simulator process. The SNRs are those of the soft-accuracy table (9, 12 and
-15 dB for 16-QAM, 16, 19 and 22 dB for 64-QAM, 22, 25 and 28 dB for 256-QAM).
+The LLR quality tests, which ``make test`` runs, were run on the RTL with
+the third candidate lane (K-best search chapter, section Candidate window)
+with their own seeds and one test per simulator process
+(``cd dv && python3 -m pytest tests/top/test_accept_llr_quality.py``). The
+SNRs are those of the soft-accuracy table (9, 12 and 15 dB for 16-QAM, 16, 19
+and 22 dB for 64-QAM, 22, 25 and 28 dB for 256-QAM).
 
 .. list-table:: LLR quality, fraction of LLRs at the clip value with a reference code of at most 63
    :header-rows: 1
@@ -307,123 +314,124 @@ test per simulator process. The SNRs are those of the soft-accuracy table (9, 12
      - All three
      - Result
    * - 16-QAM, b0
-     - 0.0593
-     - 0.0067
-     - 0.0005
-     - 0.0222
-     - miss
+     - 0.0394
+     - 0.0050
+     - 0.0002
+     - 0.0149
+     - pass
    * - 16-QAM, b1
-     - 0.0531
-     - 0.0102
+     - 0.0260
+     - 0.0062
      - 0.0007
-     - 0.0213
-     - miss
+     - 0.0110
+     - pass
    * - 16-QAM, b2
-     - 0.0506
-     - 0.0089
+     - 0.0223
+     - 0.0050
      - 0.0010
-     - 0.0202
-     - miss
+     - 0.0094
+     - pass
    * - 16-QAM, b3
-     - 0.0501
-     - 0.0089
-     - 0.0005
-     - 0.0198
+     - 0.0179
+     - 0.0047
+     - 0.0002
+     - 0.0076
      - pass
    * - 64-QAM, b0
-     - 0.0417
-     - 0.0109
-     - 0.0007
-     - 0.0178
+     - 0.0231
+     - 0.0082
+     - 0.0002
+     - 0.0105
      - pass
    * - 64-QAM, b1
-     - 0.0397
-     - 0.0129
-     - 0.0007
-     - 0.0178
+     - 0.0208
+     - 0.0094
+     - 0.0005
+     - 0.0103
      - pass
    * - 64-QAM, b2
-     - 0.0526
-     - 0.0154
-     - 0.0020
-     - 0.0233
-     - miss
-   * - 64-QAM, b3
-     - 0.0513
-     - 0.0141
-     - 0.0025
-     - 0.0227
-     - miss
-   * - 64-QAM, b4
-     - 0.0409
-     - 0.0139
+     - 0.0241
+     - 0.0112
      - 0.0007
-     - 0.0185
+     - 0.0120
+     - pass
+   * - 64-QAM, b3
+     - 0.0246
+     - 0.0092
+     - 0.0020
+     - 0.0119
+     - pass
+   * - 64-QAM, b4
+     - 0.0174
+     - 0.0099
+     - 0.0007
+     - 0.0093
      - pass
    * - 64-QAM, b5
-     - 0.0454
-     - 0.0104
-     - 0.0022
-     - 0.0193
+     - 0.0164
+     - 0.0077
+     - 0.0020
+     - 0.0087
      - pass
    * - 256-QAM, b0
-     - 0.0357
-     - 0.0119
-     - 0.0022
-     - 0.0166
-     - pass
-   * - 256-QAM, b1
-     - 0.0365
+     - 0.0191
      - 0.0084
      - 0.0017
-     - 0.0155
+     - 0.0098
+     - pass
+   * - 256-QAM, b1
+     - 0.0181
+     - 0.0057
+     - 0.0012
+     - 0.0083
      - pass
    * - 256-QAM, b2
-     - 0.0692
-     - 0.0164
-     - 0.0035
-     - 0.0297
-     - miss
+     - 0.0424
+     - 0.0099
+     - 0.0020
+     - 0.0181
+     - pass
    * - 256-QAM, b3
-     - 0.0640
-     - 0.0174
-     - 0.0035
-     - 0.0283
-     - miss
+     - 0.0335
+     - 0.0109
+     - 0.0012
+     - 0.0152
+     - pass
    * - 256-QAM, b4
-     - 0.0779
-     - 0.0179
-     - 0.0030
-     - 0.0329
-     - miss
+     - 0.0372
+     - 0.0112
+     - 0.0022
+     - 0.0169
+     - pass
    * - 256-QAM, b5
-     - 0.0794
-     - 0.0201
-     - 0.0050
-     - 0.0348
-     - miss
+     - 0.0330
+     - 0.0109
+     - 0.0037
+     - 0.0159
+     - pass
    * - 256-QAM, b6
-     - 0.0481
-     - 0.0107
-     - 0.0025
-     - 0.0204
-     - miss
+     - 0.0164
+     - 0.0064
+     - 0.0015
+     - 0.0081
+     - pass
    * - 256-QAM, b7
-     - 0.0456
-     - 0.0104
-     - 0.0030
-     - 0.0197
+     - 0.0141
+     - 0.0064
+     - 0.0017
+     - 0.0074
      - pass
 
-The bound of 2% is missed at 9 dB for 16-QAM (b0 to b2), at 16 dB for 64-QAM
-(b2, b3) and at 22 dB for 256-QAM (b2 to b6), and the three tests are listed
-as expected failures. At the highest SNR no bit position exceeds 0.5%. The
-clipped LLRs that remain belong to bits of the higher levels, for which none
-of the 10 survivors, the completed discarded paths of levels 2 to 8 and the
-alternatives of the last two levels carries the other bit value. The soft
-accuracy figures above did not change with the alternatives: the acceptance
-tests gave the same error counts on the same seeds (1.698 at 256-QAM and
-28 dB, from 292 against 172 errors).
+The bound of 2% is met at every bit position, and the worst figures are
+0.0149 (16-QAM, b0), 0.0120 (64-QAM, b2) and 0.0181 (256-QAM, b2). They equal
+the bit-exact lane model's at all 18 positions. Before the third lane the
+worst figures were 0.0222, 0.0233 and 0.0348, and the bound was missed at
+10 positions. The lowest SNR still exceeds 2% at some positions (up to
+0.0424 at 256-QAM and 22 dB), and the bound applies to the three SNRs
+together. The clipped LLRs that remain belong to bits for which none of the
+10 survivors, the completed discarded paths, the alternatives of the last two
+levels and the second and third discarded paths of levels 4 to 7 carries the
+other bit value.
 
 .. list-table:: Other checks
    :header-rows: 1
@@ -509,5 +517,5 @@ Known issues
    * - Test
      - Reason
    * - ``soft_accuracy_256qam``
-     - BER ratio at 28 dB is 1.698 against 1.25. The floating-point search
+     - BER ratio at 28 dB is 1.599 against 1.25. The floating-point search
        with the same detection order gives 1.45 on the same vectors.

@@ -262,7 +262,10 @@ build name, for instance a snapshot of one commit.
        bit for bit, and the share of last-two-level LLRs at the port's clip
        value is at most half of what the model gives without the column-1
        alternatives (QPSK, which never lacks one on these channels, must not
-       clip more and must change at least one LLR)
+       clip more and must change at least one LLR). The models also mark the
+       LLRs whose only counter-hypothesis is a path in slot 2 of the
+       candidate window (40, 52, 121 and 74 of them from QPSK to 256-QAM),
+       and at every modulation some of them must lie below the clip value.
    * - ``unit/stats_model/test_stats_model.py``
      - the statistics model alone: the quotient against exact fractions, the
        value format limits, the best-path window order, SINR and EVM against
@@ -468,7 +471,7 @@ Known issues
    * - Test
      - Issue
    * - ``soft_accuracy_256qam``
-     - The raw bit-error rate at 28 dB is 1.698 times the reference's,
+     - The raw bit-error rate at 28 dB is 1.599 times the reference's,
        against 1.25 (see the acceptance results). Marked as an expected
        failure with the measured ratio. The 16-QAM and 64-QAM tests pass
        since the detection order was built.

@@ -4,9 +4,9 @@ K-best search
 The K-best search (``slv_kbest``) detects one received vector every 10 cycles
 on the real-valued tree of ``z = R a + w``. It keeps K=10 survivors per level
 with on-demand Schnorr-Euchner enumeration, completes the best discarded path
-of every level to full length, adds counter-hypotheses for the bits of the
-last two real columns, and hands the soft-output unit a window of candidate
-paths with full-length distances.
+of every level and the second and third best of levels 4 to 7 to full length,
+adds counter-hypotheses for the bits of the last two real columns, and hands
+the soft-output unit a window of candidate paths with full-length distances.
 The method is the on-demand K-best with PE-I and PE-II of "A WiMAX/LTE
 Compliant FPGA Implementation of a High-Throughput Low-Complexity 4x4 64-QAM
 Soft MIMO Receiver" (section III.A and Table I) and the Modified K-Best
@@ -56,22 +56,22 @@ Interface
      - out
      - first cycle of the vector's 10-cycle candidate window
    * - ``kb_cand_valid``
-     - 2
+     - 3
      - out
-     - slot valid
+     - bit ``s`` set when slot ``s`` is valid
    * - ``kb_cand_path``
-     - 120
+     - 160
      - out
-     - slot 0 at bits 0 to 39, slot 1 at bits 40 to 119. A path holds real column ``j`` at bit
-       ``j*5`` of its slot as a signed odd symbol (0 for idle levels), and the upper 40 bits of
-       slot 1 stay 0. Slot 1 of window cycles 7 to 9 holds alternatives instead (see Last-level
-       expansion)
+     - slot 0 at bits 0 to 39, slot 1 at bits 40 to 119, slot 2 at bits 120 to 159. A path
+       holds real column ``j`` at bit ``j*5`` of its slot as a signed odd symbol (0 for idle
+       levels), and the upper 40 bits of slot 1 stay 0. Slot 1 of window cycles 7 to 9 holds
+       alternatives instead (see Last-level expansion)
    * - ``kb_cand_ped``
-     - 48
+     - 72
      - out
      - slot ``s`` at bit ``s*24``, full-length distance, unsigned, 8 fractional bits
 
-Invalid slots carry zero path and distance. Outside a window both slots are
+Invalid slots carry zero path and distance. Outside a window every slot is
 invalid.
 
 Arithmetic
@@ -133,6 +133,8 @@ Search structure
      - first child, child order and the distances of all children of one parent
    * - ``slv_ped_sort``
      - streaming insertion sorter of 10 entries, two insertions or one pop with replacement per cycle
+   * - ``slv_kbest_rank``
+     - levels 4 to 7, the second and third sorter entries after the pops, held and cancelled from the rows below
    * - ``slv_kbest_compl``
      - first-child extension of a discarded path or a column-1 alternative at one level
    * - ``slv_kbest_alt``
@@ -210,6 +212,27 @@ vector pass each stage in consecutive cycles, and the discarded path of the
 level above joins in the free cycle ahead of them. Only full-length distances
 leave the search.
 
+At levels 4 to 7 the second and third entries of the sorter after the 10
+pops are completed as well. These ranked paths (ranks 2 and 3) are taken in
+the sorter's own order, so ties stay as the sorter placed them, and they
+belong to different parents. An
+entry that the sorter does not hold, because fewer candidates are left or the
+level is idle, gives an invalid slot. All three entries are read in the
+cycle after the last pop, because the vector after next clears the sorter and
+starts to refill the parent slots in that cycle. ``slv_kbest_rank`` holds the
+two ranked paths for 10 cycles and subtracts their symbol's interference
+from the rows below, like the best discarded path.
+
+The ranked paths use the completion arithmetic of the best discarded path.
+The completion stages of columns 5 to 3 take them in the cycles that the
+best discarded paths leave free, which fills the column-3 stage in every
+cycle. The stages of columns 2 to 0 would have to carry up to 15 paths in 10
+cycles, so they are doubled. The second chain of three completion stages
+carries the 8 ranked paths of a vector in consecutive cycles, 10 cycles
+apart from stage to stage, and hands them to slot 2 of the window in order
+of level and rank. A flag travels with every path of the shared stages and
+keeps the ranked paths out of the first chain below column 3.
+
 Last-level expansion
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -280,31 +303,52 @@ valid when it holds at least one alternative, and unused bits are 0.
 Candidate window
 ----------------
 
+Slot 2 of window cycle ``2 + 2 (l - 4) + (m - 2)`` holds the ``m``-th best
+discarded path of level ``l`` (``m`` = 2 or 3, ``l`` = 4 to 7), completed.
+
 .. list-table::
    :header-rows: 1
 
    * - Window cycle
      - Slot 0
      - Slot 1
+     - Slot 2
    * - 0
      - best path (survivor 0 of level 1), always valid
      - completed discarded path of level 2
-   * - 1 to 6
-     - survivors 1 to 6 of level 1
-     - completed discarded paths of levels 3 to 8
+     - invalid
+   * - 1
+     - survivor 1 of level 1
+     - completed discarded path of level 3
+     - invalid
+   * - 2, 3
+     - survivors 2 and 3 of level 1
+     - completed discarded paths of levels 4 and 5
+     - second and third discarded paths of level 4, completed
+   * - 4, 5
+     - survivors 4 and 5 of level 1
+     - completed discarded paths of levels 6 and 7
+     - second and third discarded paths of level 5, completed
+   * - 6
+     - survivor 6 of level 1
+     - completed discarded path of level 8
+     - second discarded path of level 6, completed
    * - 7
      - survivor 7 of level 1
      - alternatives A, B and C for PAM bits 0, 1 and 2 of column 0
+     - third discarded path of level 6, completed
    * - 8
      - survivor 8 of level 1
      - A for PAM bit 3 of column 0, B and C for PAM bits 0 and 1 of column 1
+     - second discarded path of level 7, completed
    * - 9
      - survivor 9 of level 1
      - A and B for PAM bits 2 and 3 of column 1, C always empty
+     - third discarded path of level 7, completed
 
 Survivors leave in nondecreasing distance order. Slot 0 of cycle 0 is the
-K-best hard decision. A completed discarded path or a column-1 alternative
-can have a smaller full-length distance than the hard decision, so a
+K-best hard decision. A completed discarded path in slot 1 or 2 or a column-1
+alternative can have a smaller full-length distance than the hard decision, so a
 consumer that needs the smallest distance in the window must take it over
 every slot and alternative. The max-log LLRs of the soft-output unit do so.
 
@@ -334,6 +378,14 @@ Cycle 0 is the ``kb_in_valid`` cycle.
      - 11 + 13 (8 - l)
    * - completed discarded path of level ``l`` ready
      - 91 + l
+   * - ranked paths of level ``l`` read from the sorter, held
+     - 11 + 13 (8 - l), one cycle later
+   * - ranked paths of levels 7, 6 and 5 into the shared stage of column ``l - 2``
+     - 30 and 31, 42 and 43, 54 and 55
+   * - ranked paths into the second chain's stages of columns 2, 1 and 0
+     - 63 to 70, 77 to 84, 91 to 98
+   * - ranked path of level ``l`` and rank ``m`` ready
+     - 85 + 2 l + m
    * - column-1 alternatives of level-2 survivor ``i`` looked up, record written
      - 80 + ``i``, 81 + ``i``
    * - best parent's child list captured, column-1 record selected
@@ -377,7 +429,11 @@ The tests run with
    * - Test
      - Checks
    * - ``random_full_rate``
-     - all 20 slots bit-exact against ``model.kbest_model`` for 128 vectors, every layer count and modulation, quantized R and z from Rayleigh channels through ``numpy.linalg.qr``, a vector every 10 cycles, tiles back to back, ``kb_cand_start`` 94 cycles after every vector. Every test compares each slot's valid bit, path and distance words whole, so invalid slots and the unused bits of alternative slots must be zero.
+     - all 30 slots bit-exact against ``model.kbest_model`` for 128 vectors, every layer count and modulation, quantized R and z from Rayleigh channels through ``numpy.linalg.qr``, a vector every 10 cycles, tiles back to back, ``kb_cand_start`` 94 cycles after every vector. Every test compares each slot's valid bit, path and distance words whole, so invalid slots and the unused bits of alternative slots must be zero.
+   * - ``random_full_rate`` (slot 2)
+     - every window cycle of slot 2 that the layer count and modulation allow is seen valid at least once. Every test also checks that slot 2 is zero in window cycles 0 and 1 and for every level above twice the layer count.
+   * - ``third_lane_paths``
+     - R = I with equal distances in the sorters of levels 4 to 7 (every slot of slot 2 valid), R = I with every distance saturated (levels 4 and 5 at the largest distance, ties in arrival order), 16-QAM tiles chosen with the model whose level keeps only two sorter entries (rank 2 valid, rank 3 invalid), and 256-QAM with two layers, where level 4 keeps one entry (slot 1 valid, slot 2 empty), bit-exact
    * - ``column1_alternatives``
      - directed ties on R = I and random tiles of every modulation, chosen with the models so that each holds vectors in which a column-1 alternative sets the smallest distance of some bit value, bit-exact
    * - ``review_case_completion``
@@ -389,7 +445,7 @@ The tests run with
    * - ``test_ped_sort.py``
      - ``slv_ped_sort`` alone, 300 random fills of one or two entries per cycle and pops with and without replacement against a stable Python sort
    * - ``test_kbest_model.py``
-     - the model alone: every slot's distance, alternatives included, equals a direct level-by-level evaluation, each column-0 alternative is the best parent's first child flipping its bit and 256-QAM always has one for b6, the column-1 alternatives equal a rebuild from R, z and the best path alone, they leave fewer bits of the last two columns without a counter-hypothesis, the child order is sorted by distance, the floating-point K-best equals exhaustive search, the bit-exact best path agrees with the floating-point K-best (at least 95% at 25 dB)
+     - the model alone: every slot's distance, alternatives included, equals a direct level-by-level evaluation, each column-0 alternative is the best parent's first child flipping its bit and 256-QAM always has one for b6, the column-1 alternatives equal a rebuild from R, z and the best path alone, they leave fewer bits of the last two columns without a counter-hypothesis, the child order is sorted by distance, the floating-point K-best equals exhaustive search, the bit-exact best path agrees with the floating-point K-best (at least 95% at 25 dB), slot 2 equals a rebuild from the survivors' next children alone, leaves slots 0 and 1 unchanged and never adds bits without a counter-hypothesis
    * - ``lane_qam256_b6_alternative`` (``dv/tests/unit/lane/test_lane.py``)
      - 12 256-QAM tiles with two to four layers, chosen with the models so that each holds vectors whose b6 takes its smallest counter-hypothesis distance from its column-0 alternative alone. All LLRs of the lane are bit-exact against ``model.lane_model``, and in those vectors b6 is not at the clip value and its magnitude is not above the one the models give without that alternative.
 
@@ -405,7 +461,10 @@ unused bits and field C of cycle 9 are 0, every alternative is either all
 zero or holds two odd symbols, the slot is valid exactly when it holds an
 alternative, a column-0 alternative keeps the best path's column-1 symbol
 and changes its column-0 symbol, and a column-1 alternative changes the best
-path's column-1 symbol.
+path's column-1 symbol. Every slot is invalid outside a window, and an
+invalid slot of any lane carries zero path and distance. Slot 2 is invalid in
+window cycles 0 and 1, and a valid slot-2 path holds odd symbols in columns 0
+to 3.
 
 Synthesis
 ---------
@@ -414,41 +473,58 @@ Synthesis
    :header-rows: 1
 
    * - Figure
-     - Value
+     - Without slot 2
+     - With slot 2
    * - cells
-     - 395,589
+     - 429,524
+     - 469,677
    * - registers
-     - 103,919
+     - 115,821
+     - 121,635
    * - area
-     - 58,569 um2
+     - 64,118 um2
+     - 68,893 um2
    * - setup slack, layout estimate
-     - +11 ps
+     - +0 ps
+     - +3 ps
    * - worst setup slack, ideal clock and fan-out wires, before buffering
-     - -511 ps, at the F2 squares of level 7
+     - -498 ps
+     - -491 ps
    * - latest path by the layout estimate
-     - tile parity of the schedule through the table select to the F1 stage of the level-4 completion
+     - level-2 sorter tag to the F1 stage of the column-0 completion
+     - level-2 sorter tag to the F1 stage of the level-1 PE-II
 
-The figures were measured before the residual stage became a shared module
-and the alternatives were added, and have not been measured since.
+Slot 2 adds 40,153 cells (9.3%) and 5,814 registers. The ranked paths read
+the parent slots in the same cycle as the best discarded path, but none of
+them is among the latest paths of either report. Before sizing and
+buffering, the worst paths remain those of the search itself (the next-level
+residual of a popped child and the F2 squares).
 
 Known limitations
 -----------------
 
 - Only the bits of real columns 0 and 1 have counter-hypotheses of their
   own. The bits of columns 2 to 7 take the clip value when no candidate in
-  the window flips them.
+  the window flips them. Slot 2 makes this rarer but does not rule it out.
+- The ranked paths are the sorter's second and third entries, which belong
+  to different parents. A level's second best discarded path overall can be
+  the next child of the best discarded path's parent, and it is then not in
+  the window.
+- Levels 2, 3 and 8 have no ranked paths (level 8 never has a second
+  discarded path).
 - A column-1 alternative takes only the first child below its ``a1``, and its
   ``a1`` comes from the best path's grandparent, not from the other level-2
   parents.
 - Slot 0 holds the K-best hard decision, which is not always the smallest
   distance in the window (see Candidate window).
 - The layout has not been run. Synthesis meets the clock only by its
-  estimate of the layout (see Synthesis), with 11 ps to spare. Before sizing
-  and buffering, the 16x16 squares of F2 miss it by up to 511 ps.
+  estimate of the layout (see Synthesis), with 3 ps to spare. Before sizing
+  and buffering, the search misses it by up to 491 ps.
 - The search is large (see Synthesis). Every level keeps 20 parent slots of
   about 500 bits, 16 squarers per PE-II and two constant sets. The column-1
   alternatives add about 12,000 registers, mostly the unshifted copies of
   level 2's child lists (20 of 323 bits) and the survivor records (20 of 216
-  bits).
+  bits). Slot 2 adds about 5,800 registers, mostly the held ranked paths of
+  levels 4 to 7 and the second completion chain with its delay lines.
 - The simulator takes three to four minutes to build the search testbench on
   two cores, well over the two minutes aimed at for a unit test.

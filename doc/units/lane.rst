@@ -68,6 +68,8 @@ vectors are zero, pass through like any other, and their LLRs are dropped by
 the output unit. The quality record also takes the allocation, slot and valid
 mask, and leaves padded vectors out of its energies. The record, its best-path
 rule and its timing are described in the quality statistics unit chapter.
+The quality unit is connected to slots 0 and 1 of the candidate bus only,
+because its best-path rule does not consider slot 2.
 
 Schedule
 --------
@@ -208,6 +210,12 @@ appears exactly at ``lane_start + SLV_LANE_LLR_LAT + 10v``.
    * - ``lane_column1_alternatives``
      - four tiles of every modulation, chosen with the models, in which the
        column-1 alternatives change LLRs, bit-exact against the lane model
+     - pass
+   * - ``lane_third_lane_counter_hypotheses``
+     - three tiles of every modulation (four layers for QPSK, four and three
+       otherwise), chosen with the models so that slot 2 of the candidate
+       window alone carries the counter-hypothesis of some bits, bit-exact
+       against the lane model
      - pass
 
 ``dv/tests/unit/lane/test_lane_quality.py`` checks the quality record of

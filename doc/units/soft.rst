@@ -38,17 +38,18 @@ Interface
      - in
      - first cycle of a vector's 10-cycle candidate window
    * - ``kb_cand_valid``
-     - 2
+     - 3
      - in
-     - slot valid, read only inside a window
+     - bit ``s`` set when slot ``s`` is valid, read only inside a window
    * - ``kb_cand_path``
-     - 120
+     - 160
      - in
-     - slot 0 at bits 0 to 39 and slot 1 at bits 40 to 119. Real column ``j``
-       of a path at bit ``(s*8+j)*5``, signed odd PAM value. Slot 1 holds
-       last-level alternatives in window cycles 7 to 9.
+     - slot 0 at bits 0 to 39, slot 1 at bits 40 to 119 and slot 2 at bits
+       120 to 159. Real column ``j`` of a path at bit ``(s*8+j)*5``, signed
+       odd PAM value. Slot 1 holds last-level alternatives in window cycles 7
+       to 9.
    * - ``kb_cand_ped``
-     - 48
+     - 72
      - in
      - slot ``s`` at bit ``s*24``, full-length distance, unsigned, 8 fractional bits
    * - ``soft_in_layers``
@@ -87,13 +88,15 @@ Interface
      - original layer ``l``, NR bit ``b`` at bit ``(l*8+b)*13``, signed with 7
        fractional bits
 
-Candidate slot ``k`` of the list (0 to 19) arrives in window cycle ``k/2`` on
-slot ``k mod 2``. Slot 0 of window cycle 0 holds the best path and must be
-valid. In window cycles 7 to 9, slot 1 holds up to three last-level
-alternatives instead of a path, laid out as in the K-best search chapter
-(section Last-level expansion). Each alternative is a column-0 symbol ``a0``, a
-column-1 symbol ``a1`` and a full-length distance, and one with ``a0`` = 0 is
-absent. Window cycles 7 to 9 therefore carry up to four candidate paths each.
+A window is 10 cycles of three slots each. Slot 0 of window cycle 0 holds the
+best path and must be valid. Slots 0 and 2 always hold full paths, and so does
+slot 1 in window cycles 0 to 6. In window cycles 7 to 9, slot 1 holds up to
+three last-level alternatives instead of a path, laid out as in the K-best
+search chapter (section Last-level expansion). Each alternative is a column-0
+symbol ``a0``, a column-1 symbol ``a1`` and a full-length distance, and one
+with ``a0`` = 0 is absent. Window cycles 7 to 9 therefore carry up to five
+candidate paths each. The unit does not depend on which slot of the K-best
+window holds which path.
 Windows must start at least 10 cycles apart. ``soft_llr`` holds its
 value between valid cycles and is zero after reset. A reset drops every
 vector whose LLRs have not yet been delivered, and a window can start in the
@@ -195,9 +198,10 @@ Cycles are counted from the ``kb_cand_start`` cycle.
      - Work
    * - 0 to 9
      - the cycle's candidates compared with each other and with the 64 stored
-       minima, and the minima updated. Cycles 0 to 6 carry two candidates and
-       cycles 7 to 9 up to four (the survivor and three alternatives). The
-       vector fields and the best path's bits are captured in cycle 0.
+       minima, and the minima updated. Cycles 0 to 6 carry up to three
+       candidates and cycles 7 to 9 up to five (the survivor, three
+       alternatives and the path of slot 2). The vector fields and the best
+       path's bits are captured in cycle 0.
    * - 1 to 4
      - gain: ``C x M`` (16x16), ``x S`` (32x8), leading one, normalization and ``t``
    * - 10
@@ -229,28 +233,37 @@ products), one 40-bit add, or one 40-bit shift with a short add behind it.
    :header-rows: 1
 
    * - Figure
-     - Value
+     - Two slots
+     - Three slots
    * - Cells
-     - 62,744
+     - 63,049
+     - 66,080
    * - Registers
      - 7,022
+     - 7,022
    * - Cell area
-     - 7,852 um2
+     - 7,893 um2
+     - 8,183 um2
    * - Setup slack at 2,713 ps, layout estimate
-     - +7 ps
+     - +3 ps
+     - +2 ps
    * - Latest path
-     - ``kb_cand_path`` (distance of alternative C) to ``soft_acc0_q``
-   * - Latest path between registers
-     - ``soft_gain_s1`` to ``soft_pp_lo_s2`` (partial products), +10 ps
+     - ``soft_gain_s1`` to ``soft_pp_hi_s2`` (partial products)
+     - ``soft_gain_s1`` to ``soft_pp_lo_s2`` (partial products)
+   * - Latest path into the minima, layout estimate
+     - ``kb_cand_path`` (distance of alternative B) to ``soft_acc0_q``, +15 ps
+     - ``kb_cand_ped`` (distance of slot 2) to ``soft_acc1_q``, +24 ps
+   * - Worst setup slack before buffering
+     - -249 ps, LLR scale into the second gain product
+     - -348 ps, ``kb_cand_path`` through a distance compare into ``soft_acc0_q``
 
 Synthesis trades spare time for area, and its estimate for a build aimed at
 speed leaves about 1 ns to spare, so the small slack is not a limit of the
 pipeline. The figures come from the command of the synthesis target
-(``make synth``) with ``SYNTH_TOP=slv_soft``, with up to four candidates per
-cycle in the minima. Before buffering, the latest paths are the
-normalization constant into the first gain product (-275 ps) and a candidate
-distance input to the stored minima (-233 ps). The soft-output unit has not
-been laid out on its own.
+(``make synth``) with ``SYNTH_TOP=slv_soft``. The third slot adds 3,031
+cells and no register. Before buffering, synthesis builds the distance
+compares of the minima as ripple chains, which is where the third slot
+lengthens the path. The soft-output unit has not been laid out on its own.
 
 Checker
 -------
@@ -305,9 +318,9 @@ appears exactly ``SLV_SOFT_LAT`` cycles after its window started.
    * - ``soft_random_all_modes``
      - 282 vectors: every layer count, modulation and order of whole layers,
        then random orders of the active real columns, random distances,
-       paths, alternatives in all three fields (with distances below the best
-       path's included) and invalid slots, windows back to back and then with
-       gaps, bit-exact against the model. At least a third of the active LLRs
+       paths in all three slots, alternatives in all three fields (with
+       distances below the best path's included) and invalid slots, windows
+       back to back and then with gaps, bit-exact against the model. At least a third of the active LLRs
        must lie strictly inside the clip range.
      - pass
    * - ``soft_relaxed_clip``
@@ -346,14 +359,23 @@ appears exactly ``SLV_SOFT_LAT`` cycles after its window started.
        shift probed against the model's, because a zero gain hides the shift
        at the ports.
      - pass
+   * - ``soft_third_lane_minima``
+     - 16 windows over every layer count and modulation in which slots 0 and
+       1 vary only sorted positions 0 and 1 and slot 2 only the positions
+       above, with slot-2 distances below the best path's and equal to slot
+       0's in the same cycle. Bit-exact, with the signs of plain max-log. The
+       bits whose only counter-hypothesis lies in slot 2 (more than one per
+       window) must not be at the clip value, and more LLRs must change than
+       there are such bits when slot 2 is left out.
+     - pass
 
 Counter-hypothesis study
 ------------------------
 
 A bit takes the clip value when no candidate in the window carries its other
 value, and the LLR quality figure (Acceptance tests, section LLR quality)
-counts such bits where the reference LLR is small. The figure misses its
-bound of 2% per bit position at all three modulations.
+counts such bits where the reference LLR is small. Without slot 2 the figure
+missed its bound of 2% per bit position at all three modulations.
 ``dv/model/llr_quality_study.py`` adds candidate paths to the window of the
 bit-exact K-best and soft-output models and computes the figure again, with the traffic, LLR scaling and reference of
 ``dv/tests/top/test_accept_llr_quality.py``, whose helpers it imports. The
@@ -362,9 +384,10 @@ traffic is the test's own, one slot per modulation from the seeds
 ``SEED_LLR_QUALITY_256QAM`` (4613), which gives 3,024 vectors and 12,096 LLRs
 per bit position and modulation.
 
-The options below add full-length paths to the design's window. Each added
-path takes part in the minima of every bit like a completed discarded path.
-Level 8 has at most 11 children, so it never has a second discarded path.
+The options below add full-length paths to the window of slots 0 and 1. Each
+added path takes part in the minima of every bit like a completed discarded
+path. Level 8 has at most 11 children, so it never has a second discarded
+path. Option 6 is slot 2 as built.
 
 .. list-table::
    :header-rows: 1
@@ -372,7 +395,7 @@ Level 8 has at most 11 children, so it never has a second discarded path.
    * - Option
      - Added paths
    * - 0
-     - none, the design
+     - none, the window without slot 2
    * - 1
      - the second best discarded path of every level, completed by first
        children
@@ -386,13 +409,18 @@ Level 8 has at most 11 children, so it never has a second discarded path.
        are taken one level lower, and completed by first children at columns
        1 and 0
    * - 4
-     - the second and third best discarded paths of levels 4 to 7, completed
+     - the second and third best discarded paths of levels 4 to 7, as the
+       heads after an 11th and a 12th pop with replacement, completed
    * - 5
      - the second and third best discarded paths of every level, completed
+   * - 6
+     - the second and third sorter entries after the 10 pops at levels 4 to
+       7, completed (slot 2 of the K-best search)
 
-The table was printed by ``python3 dv/model/llr_quality_study.py`` in 117 s
-with two worker processes. The figures are pooled over the three SNRs of each
-modulation. Option 0 reproduces the acceptance results exactly at all 18 bit
+The table was printed by ``python3 dv/model/llr_quality_study.py`` in 177 s
+with two worker processes on the design with slot 2. The figures are
+pooled over the three SNRs of each modulation. Option 0 reproduces the
+acceptance results of the design without slot 2 exactly at all 18 bit
 positions, because the lane model is bit-exact and the draws are the same.
 At a figure near 2%, one standard deviation of the sampling error is about
 0.0013.
@@ -406,7 +434,7 @@ At a figure near 2%, one standard deviation of the sampling error is about
      - 256-QAM
      - Positions above 0.02
      - Extra paths, most
-   * - 0, design
+   * - 0, window without the third lane
      - b0 0.0222
      - b2 0.0233
      - b5 0.0348
@@ -442,16 +470,22 @@ At a figure near 2%, one standard deviation of the sampling error is about
      - b2 0.0169
      - 0
      - 12
+   * - 6, third lane, sorter entries 2 and 3 at levels 4 to 7
+     - b0 0.0149
+     - b2 0.0120
+     - b2 0.0181
+     - 0
+     - 8
 
-The window has no room for the added paths. Its 20 slots hold the 10
+Slots 0 and 1 have no room for the added paths. Their 20 slots hold the 10
 survivors, the 7 completed discarded paths and three alternative slots, and
 the one free alternative field carries only columns 0 and 1. The window cannot
 grow longer than 10 cycles, because a vector arrives every 10 cycles, so every
 option needs a third candidate lane of 10 slots (option 5 a fourth). The
-schedule below is read from the K-best chapter (section Schedule) and has not
-been tried in RTL. A discarded path of level ``l`` that leaves the sorter
-``n`` cycles after the first is taken to be ready at ``91 + l + n`` and must
-sit in window cycle ``l - 3 + n`` or later.
+schedule below was read from the K-best chapter (section Schedule) before
+slot 2 was built. A discarded path of level ``l`` that leaves the sorter
+``n`` cycles after the best one is ready at ``91 + l + n`` at the earliest
+and can sit in window cycle ``l - 2 + n`` or later.
 
 .. list-table:: Fit in the K-best schedule, ``SLV_KB_LAT`` = 94 cycles
    :header-rows: 1
@@ -472,21 +506,26 @@ sit in window cycle ``l - 3 + n`` or later.
      - no as a plain copy of the column-1 scheme. With two completion stages
        behind the record select in cycle 92, the alternative of PAM bit 3 is
        ready in cycle 104, one cycle after the window ends.
-   * - 4
+   * - 4 and 6
      - 2 to 9, two per level from level 4 up
      - yes, if the completion stages of columns 2 to 0 are doubled, since
-       they would carry up to 15 paths in 10 cycles
+       they would carry up to 15 paths in 10 cycles. Built so as slot 2.
    * - 5
      - 0 to 9 and two more slots on a fourth lane
      - in time, but 12 paths need a fourth lane
 
-Option 4 is expected to meet the bound at every bit position. Its worst
-figure is 0.0184 (256-QAM b2), and a run over three slots per modulation
-(``--slots 3``, same seeds, 27,216 vectors) gives 0.0169 (256-QAM b4)
-against 0.0327 for the design. The cost is 8 more paths per vector: a third
-candidate lane and a third candidate per cycle in the soft-output unit's
-minima, two more sorter heads at each of levels 4 to 7, and a second copy of
-the lower completion stages. The added minima input lies on the unit's latest
-path, which has 7 ps of slack. Option 5 leaves more margin but needs 12
-paths. Options 1 and 2 still miss the bound at 256-QAM (option 1 at b2, b4
-and b5, option 2 at b2 to b5), and option 3 misses it at every modulation.
+Slot 2 (option 6) meets the bound at every bit position, with a worst
+figure of 0.0181 (256-QAM b2). The acceptance test on the RTL gives the
+model's figures at all 18 positions. It differs from option 4 only in the
+ranking. Option 4 takes the heads after further pops, which can be the next
+child of the best discarded path's parent, while slot 2 takes the second and
+third entries that the sorter holds after the 10 pops, which belong to other
+parents and cost no extra pop. For option 4 a run over three slots per
+modulation (``--slots 3``, same seeds, 27,216 vectors) gave 0.0169 (256-QAM
+b4) against 0.0327 without slot 2. The cost is 8 more paths per vector: a
+third candidate lane and a third candidate per cycle in the minima, two more
+sorter heads at each of levels 4 to 7, and a second chain of completion
+stages for columns 2 to 0 (K-best search chapter, section Discarded-path
+completion). Option 5 leaves more margin but needs 12 paths. Options 1 and 2
+still miss the bound at 256-QAM (option 1 at b2, b4 and b5, option 2 at b2 to
+b5), and option 3 misses it at every modulation.

@@ -51,9 +51,10 @@ Verilog-2005 with bound SystemVerilog checkers, for ASAP7 at 368.64 MHz.
   bits and an on-chip Newton-Raphson noise reciprocal.
 - Sorted CORDIC QR with the V-BLAST detection order computed from the minors
   of the Gram matrix, K-best with PE-I, PE-II and a streaming PED sorter,
-  completed discarded paths and a counter-hypothesis for every bit of the
-  last two real levels, max-log LLRs mapped per real column, with relaxed
-  clipping.
+  completed discarded paths (the best of every level, and the second and
+  third of levels 4 to 7 on a third candidate lane) and a counter-hypothesis
+  for every bit of the last two real levels, max-log LLRs mapped per real
+  column, with relaxed clipping.
 - One fixed latency for every mode and channel, with credit-based issue so
   the lanes never stall.
 - Late-input and late-output checks counted in cycles from each symbol
@@ -89,12 +90,12 @@ runs `make ci`: `lint`, the tests with coverage on (`test-coverage`), `elab`,
 | Tile latency, sink always ready | 197 cycles on all 11,868 tiles, no variation | at most 200, fixed | `make test` (`test_accept_latency.py`) |
 | Full band, 273 PRB, 4 layers, 256-QAM | 11,096 cycles from first RE to last LLR | at most 11,200 | `make test` (`test_accept_fullband.py`) |
 | Four symbols, sink ready 80% of cycles | every deadline met, smallest margin 92 cycles | no deadline missed | `make test` (`test_accept_fullband.py`) |
-| 16-QAM sign agreement with exhaustive ML at 9, 12, 15 dB | 0.9935, 0.9980, 0.9994 | at least 0.99 | `make test` (`test_accept_soft.py`) |
-| Raw BER over reference, 16/64/256-QAM, three SNRs each | 1.06, 1.06, 1.16 / 1.10, 1.08, 0.99 / 1.05, 1.19, 1.70 | at most 1.25 | `make test` (`test_accept_soft.py`) |
-| LLR quality: LLRs at the clip value where the reference is below half of it, worst bit position over three SNRs | 2.22% (16-QAM), 2.33% (64-QAM), 3.48% (256-QAM) | at most 2% at every bit position | `make test` (`test_accept_llr_quality.py`) |
+| 16-QAM sign agreement with exhaustive ML at 9, 12, 15 dB | 0.9937, 0.9982, 0.9995 | at least 0.99 | `make test` (`test_accept_soft.py`) |
+| Raw BER over reference, 16/64/256-QAM, three SNRs each | 1.05, 1.05, 1.08 / 1.09, 1.04, 0.99 / 1.05, 1.17, 1.60 | at most 1.25 | `make test` (`test_accept_soft.py`) |
+| LLR quality: LLRs at the clip value where the reference is below half of it, worst bit position over three SNRs | 1.49% (16-QAM, b0), 1.20% (64-QAM, b2), 1.81% (256-QAM, b2) | at most 2% at every bit position | `make test` (`test_accept_llr_quality.py`) |
 | Last-two-level LLRs at the clip value with the column-1 alternatives, against the model without them | 0 against 6.2% (16-QAM), 0.3% against 16.7% (64-QAM), 8.1% against 19.5% (256-QAM) | at most half | `make test` (`test_top_counter.py`) |
 | One layer against py3gpp's demodulator | within 1.08 LSB | within quantization | `make test` (`test_accept_py3gpp.py`) |
-| Synthesis of `slv_top`, slow corner, 2.713 ns | 2,409,439 cells, +1 ps by the layout estimate | no negative slack | `make synth` |
+| Synthesis of `slv_top`, slow corner, 2.713 ns | 2,540,463 cells, +88 ps by the layout estimate | no negative slack | `make synth` |
 | Line and branch coverage of the RTL over the whole suite | 98.8% of lines, 99.2% of branches, all 63 cover points of `slv_cover_chk.sv` reached | at least 90% each, every point | `make test-coverage`, `make coverage` |
 | Proofs of order, exact latency, credit and loss on the dispatcher and output unit | pass, unbounded (k-induction) | pass | `make formal` |
 | Mutants, 38 one-line faults | 36 killed, 2 waived as equivalent in use | every fault killed or at most 2 waived | `make mutants` |
@@ -112,9 +113,8 @@ module holds its rotation path), and the units under 40,000 cells whole
 
 | Issue | Reason |
 |---|---|
-| BER ratio 1.70 at 256-QAM and 28 dB against 1.25 (`test_accept_soft.py`, expected failure) | The V-BLAST detection order brought 16-QAM and 64-QAM within the target. The floating-point search with that order gives 1.45 at this point, and the fixed-point QR at eight CORDIC iterations adds the rest. A real-valued interleaved order (a pivoted Cholesky in place of the CORDIC QR that the requirements name) would reach 1.10 on the test's vectors, but is not built (QR engine chapter, detection order study) |
+| BER ratio 1.60 at 256-QAM and 28 dB against 1.25 (`test_accept_soft.py`, expected failure) | The V-BLAST detection order brought 16-QAM and 64-QAM within the target. The floating-point search with that order gives 1.45 at this point, and the fixed-point QR at eight CORDIC iterations adds the rest. A real-valued interleaved order (a pivoted Cholesky in place of the CORDIC QR that the requirements name) would reach 1.10 on the test's vectors, but is not built (QR engine chapter, detection order study) |
 | The netlist runs only the short top-level test (one PRB, about 500 cycles) | The netlist simulates at about 0.7 cycles per second in about 18 GB, so the full-symbol test (3,800 cycles) runs on the RTL only |
-| LLR quality: at the lowest SNR of each modulation too many LLRs sit at the clip value where the reference is below half of it. Pooled over the three SNRs the worst bit positions give 2.22% (16-QAM, b0), 2.33% (64-QAM, b2) and 3.48% (256-QAM, b5) against at most 2% (`test_accept_llr_quality.py`, expected failures) | Every bit of the last two real levels now has a counter-hypothesis, but bits of the higher levels take the clip value whenever none of the 10 survivors, the completed discarded paths and the alternatives flips them, which is common at low SNR with K=10 |
 | The QR engine uses 2-D Givens pairs on complex layers, not the multi-dimensional Givens and Householder steps over the eight real columns that the requirements and the detection order study call for | The real-valued plan (chapter Real-valued sorted QR plan) meets the 5% fixed-point rule with ten micro-steps and a correction step, but its resolve cycle misses 2.713 ns within the 52 cycles that the latency limit leaves, and its rotation arrays are estimated at 3.9 million cells per lane, so it is not built |
-| `make pnr` and `make gatesim` were not run after the counter-hypothesis and dropped-record changes, and the new module `slv_kbest_alt` is not among the layout units | The whole design and the changed units were synthesized at the change (`doc/synthesis.rst`), with 1 ps to spare on `slv_top` and 0 ps on `slv_kbest` by the layout estimate. The layout and netlist figures above are from the commits named there |
+| `make pnr` and `make gatesim` were not run after the counter-hypothesis, dropped-record and third-lane changes, and the new modules `slv_kbest_alt` and `slv_kbest_rank` are not among the layout units | The whole design and the changed units were synthesized after the third-lane change, with 88 ps to spare on `slv_top`, 3 ps on `slv_kbest` and 2 ps on `slv_soft` by the layout estimate (K-best search and soft-output unit chapters, section Synthesis). The layout and netlist figures above are from the commits named in `doc/synthesis.rst` |
 | The CI time on a two-core machine was measured at 64 minutes before the tests of the counter-hypotheses and the LLR quality were added, and is expected under 80 minutes with them | `doc/verification.rst`, Continuous integration |
