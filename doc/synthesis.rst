@@ -150,25 +150,25 @@ in the output unit.
      - -506
      - 1,774
    * - ``slv_kbest``
-     - 429,524
-     - 115,821
-     - 64,118
-     - +0
-     - -498
+     - 469,677
+     - 121,635
+     - 68,893
+     - +3
+     - -491
      - not run
    * - ``slv_soft``
-     - 62,744
+     - 66,080
      - 7,022
-     - 7,852
-     - +7
-     - -275
+     - 8,183
+     - +2
+     - -348
      - not run
    * - ``slv_lane``
-     - 718,674
-     - 134,450
-     - 98,963
-     - +3
-     - -530
+     - 773,949
+     - 140,053
+     - 104,257
+     - +16
+     - -795
      - not run
    * - ``slv_output``
      - 31,589
@@ -178,22 +178,30 @@ in the output unit.
      - +245
      - 914
    * - ``slv_top``
-     - 2,409,439
-     - 445,461
-     - 371,097
-     - +1
-     - -624
+     - 2,540,463
+     - 462,255
+     - 386,164
+     - +88
+     - -611
      - not run
 
-The rows of ``slv_host``, ``slv_kbest``, ``slv_soft`` and ``slv_lane``, and
-the ``slv_stats`` figure of the layout table below, were measured at commit
-afcfb3b, with the counter-hypotheses of the last two levels and the count of
-dropped quality records (``make synth SYNTH_TOP=<unit>``). Their speed builds
-were not run. The ``slv_kbest`` figure of +0 ps is 0.09 ps, on a path from the
-level-2 sorter tag into the first stage of a completion. The ``slv_top`` row
-is from ``make synth`` at the same commit, where the latest path (+0.9 ps) runs
-from the vector count of the lane quality unit into its signal energy sum. At
-commit 62cef9c ``slv_top`` had 2,306,330 cells and +95 ps. The other rows were
+The rows of ``slv_kbest``, ``slv_soft`` and ``slv_lane`` were measured at
+commit aba6642, with the third candidate lane (``make synth SYNTH_TOP=<unit>``).
+The lane adds 40,153 cells to the K-best search, 3,031 to the soft-output unit
+and 57,986 to the lane, against 429,524, 63,049 and 715,963 cells at the commit
+before it (dd5f230). The lane's latest path (+16 ps) is in the QR engine, from
+its control word into the working state. The latest path of ``slv_kbest`` (+3 ps)
+still runs from the level-2 sorter tag into level 1's PE-II, outside the new
+logic, and that of ``slv_soft`` (+2 ps) from the gain into the partial
+products of the LLR scaling. Before repair the soft-output unit's worst path
+grew from -249 to -348 ps, on the minima that now take slot 2. The row of
+``slv_host`` and the ``slv_stats`` figure of the layout table below were
+measured at commit afcfb3b, with the counter-hypotheses of
+the last two levels and the count of dropped quality records. Their speed
+builds were not run. The ``slv_top`` row is from ``make synth`` at commit
+aba6642, where the latest path (+88 ps) runs from the vector count of the lane
+quality unit into its signal energy sum. At commit afcfb3b ``slv_top`` had
+2,409,439 cells and +1 ps on the same path. At commit 62cef9c ``slv_top`` had 2,306,330 cells and +95 ps. The other rows were
 not synthesized again after that change. At commit eae4b94, the first with the detection order, it had
 2,291,693 cells and +64 ps, and before the detection order, at commit bae3609,
 2,056,684 cells and +39 ps.
