@@ -588,6 +588,15 @@ def max_log_signs(item):
     return signs
 
 
+def check_max_log_signs(item, got, n):
+    """The port LLRs of vector n against max_log_signs: the relaxed value exactly, otherwise the sign or 0."""
+    for index, sign in max_log_signs(item).items():
+        if abs(sign) == LLR_MAX:
+            assert got[index] == sign, f"vector {n} llr {index}: {got[index]}, relaxed {sign}"
+        else:
+            assert int(np.sign(got[index])) in (sign, 0), f"vector {n} llr {index}: {got[index]}, sign {sign}"
+
+
 @cocotb.test()
 async def soft_alternatives_split_columns(dut):
     """Alternatives in all three slots with the I and Q columns of every layer at scattered sorted positions."""
@@ -600,11 +609,7 @@ async def soft_alternatives_split_columns(dut):
     # the same signs by plain max-log, and alternatives that matter outside columns 0 and 1
     decided_elsewhere = 0
     for n, (item, (_, got)) in enumerate(zip(items, seen)):
-        for index, sign in max_log_signs(item).items():
-            if abs(sign) == LLR_MAX:
-                assert got[index] == sign, f"vector {n} llr {index}: {got[index]}, relaxed {sign}"
-            else:
-                assert int(np.sign(got[index])) in (sign, 0), f"vector {n} llr {index}: {got[index]}, sign {sign}"
+        check_max_log_signs(item, got, n)
         without = [cand if k not in ALT_SLOTS else None for k, cand in enumerate(item["cands"])]
         reduced = soft_model.soft_vector(without, item["layers"], item["mod"], item["scale"], item["nrec"], 0,
                                          item["perm"])
@@ -668,11 +673,7 @@ async def soft_third_lane_minima(dut):
     only = 0
     changed = 0
     for n, (item, (_, got)) in enumerate(zip(items, seen)):
-        for index, sign in max_log_signs(item).items():
-            if abs(sign) == LLR_MAX:
-                assert got[index] == sign, f"vector {n} llr {index}: {got[index]}, relaxed {sign}"
-            else:
-                assert int(np.sign(got[index])) in (sign, 0), f"vector {n} llr {index}: {got[index]}, sign {sign}"
+        check_max_log_signs(item, got, n)
         reduced = without_third_lane(item["cands"])
         d0, d1 = soft_model.min_distances(item["cands"], item["mod"])
         r0, r1 = soft_model.min_distances(reduced, item["mod"])
