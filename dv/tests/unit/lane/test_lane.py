@@ -242,6 +242,33 @@ async def lane_qam256_b6_alternative(dut):
     assert inside > len(marked) // 2
 
 
+def draw_marked_tiles(seeds, snr_db, count, tries, layers_of, marks):
+    """Per modulation, the first `count` drawn tiles for which marks(tile) is not empty.
+
+    Returns the tiles and the marks, each mark prefixed with its tile's index.
+    """
+    tiles = []
+    marked = []
+    for mod in range(4):
+        draw = np.random.default_rng(seeds[mod])
+        found = 0
+        for _ in range(tries):
+            if found == count:
+                break
+            layers = layers_of(mod, found)
+            snr = float(draw.uniform(*snr_db[mod]))
+            h, y = random_tile(draw, layers, mod, snr)
+            tile = {"h": h, "y": y, "layers": layers, "mod": mod, "scale": int(draw.integers(2, 16)),
+                    "nrec": nrec_for(draw, snr), "erase": 0}
+            cases = marks(tile)
+            if cases:
+                marked += [(len(tiles), *case) for case in cases]
+                tiles.append(tile)
+                found += 1
+        assert found == count, f"modulation {mod}: {found} tiles in {tries} drawn"
+    return tiles, marked
+
+
 def column1_changes(tile):
     """LLR indices (vector, index) that the column-1 alternatives change, with the llr without them."""
     from model import lane_model
@@ -256,25 +283,8 @@ def column1_changes(tile):
 async def lane_column1_alternatives(dut):
     """Tiles of every modulation in which the column-1 alternatives change llrs, bit-exact against the lane model."""
     rng = np.random.default_rng(SEED_LANE_COLUMN1_IDLE)
-    tiles = []
-    changed = []
-    for mod in range(4):
-        draw = np.random.default_rng(SEED_LANE_COLUMN1[mod])
-        found = 0
-        for _ in range(COLUMN1_TRIES):
-            if found == COLUMN1_TILES:
-                break
-            layers = 4 - found % 2
-            snr = float(draw.uniform(*COLUMN1_SNR_DB[mod]))
-            h, y = random_tile(draw, layers, mod, snr)
-            tile = {"h": h, "y": y, "layers": layers, "mod": mod, "scale": int(draw.integers(2, 16)),
-                    "nrec": nrec_for(draw, snr), "erase": 0}
-            changes = column1_changes(tile)
-            if changes:
-                changed += [(len(tiles), *change) for change in changes]
-                tiles.append(tile)
-                found += 1
-        assert found == COLUMN1_TILES, f"modulation {mod}: {found} tiles in {COLUMN1_TRIES} drawn"
+    tiles, changed = draw_marked_tiles(SEED_LANE_COLUMN1, COLUMN1_SNR_DB, COLUMN1_TILES, COLUMN1_TRIES,
+                                       lambda mod, found: 4 - found % 2, column1_changes)
     starts = [5 + spec.SLV_LANE_PERIOD * n for n in range(len(tiles))]
     seen = await run_tiles(dut, tiles, starts, rng)
     check(dut, tiles, starts, seen)
@@ -312,25 +322,8 @@ def third_lane_only(tile):
 async def lane_third_lane_counter_hypotheses(dut):
     """Tiles of every modulation in which a lane-2 path is the only counter-hypothesis of some bits."""
     rng = np.random.default_rng(SEED_LANE_THIRD_LANE_IDLE)
-    tiles = []
-    marked = []
-    for mod in range(4):
-        draw = np.random.default_rng(SEED_LANE_THIRD_LANE[mod])
-        found = 0
-        for _ in range(THIRD_LANE_TRIES):
-            if found == THIRD_LANE_TILES:
-                break
-            layers = 4 if mod == 0 else 4 - found % 2
-            snr = float(draw.uniform(*THIRD_LANE_SNR_DB[mod]))
-            h, y = random_tile(draw, layers, mod, snr)
-            tile = {"h": h, "y": y, "layers": layers, "mod": mod, "scale": int(draw.integers(2, 16)),
-                    "nrec": nrec_for(draw, snr), "erase": 0}
-            cases = third_lane_only(tile)
-            if cases:
-                marked += [(len(tiles), *case) for case in cases]
-                tiles.append(tile)
-                found += 1
-        assert found == THIRD_LANE_TILES, f"modulation {mod}: {found} tiles in {THIRD_LANE_TRIES} drawn"
+    tiles, marked = draw_marked_tiles(SEED_LANE_THIRD_LANE, THIRD_LANE_SNR_DB, THIRD_LANE_TILES, THIRD_LANE_TRIES,
+                                      lambda mod, found: 4 if mod == 0 else 4 - found % 2, third_lane_only)
     starts = [5 + spec.SLV_LANE_PERIOD * n for n in range(len(tiles))]
     seen = await run_tiles(dut, tiles, starts, rng)
     check(dut, tiles, starts, seen)
