@@ -48,10 +48,10 @@ coverage:
 elab:
 	$(ELAB_CMD)
 
-# detection order study on its ten-times sample, float real SQRD (c5) against the real QR model (c12)
-# at every SNR. It runs for several minutes, so ci leaves it out
+# detection order study on its ten-times sample, float real SQRD (c5), the real QR model (c12) and the
+# bit-exact lane at every SNR. It runs for about a quarter of an hour on three processes, so ci leaves it out
 order-study:
-	python3 dv/model/ordering_study.py --large --options c5,c12
+	python3 dv/model/ordering_study.py --large --options c5,c12,lane --processes 3
 
 mutants:
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.csv --build $(BUILD)/mutants --jobs $(NPROC)

@@ -1,16 +1,20 @@
 """Detection order study: floating-point BER ratio of the lane's search under other orders.
 
-Run as `python3 dv/model/ordering_study.py` (about 8 minutes of wall time with two threads), with
+Run as `python3 dv/model/ordering_study.py` (about 8 minutes of wall time with two threads, and
+some 15 minutes more for the lane option on three processes), with
 --quick for the acceptance-size sample only or with --large for the ten-times sample only. It
 regenerates the vectors of dv/tests/top/test_accept_soft.py (same generator, seeds and SNRs), and a
 sample ten times larger from other seeds, and counts raw bit errors from the hard
 decision of each option's candidate list (the LLR signs) against the
 acceptance test's references: exhaustive max-log ML for 16-QAM and the
 floating-point K-best at K=64 with the static norm order for 64- and 256-QAM.
+The lane option runs the bit-exact lane model instead and takes the signs of
+its 8-bit LLRs, a zero counting as an error as in the acceptance test.
 It prints RST tables for the detection order study of the Sorted QR engine chapter.
 """
 
 import argparse
+import multiprocessing
 import os
 import sys
 import time
@@ -23,6 +27,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 import numpy as np  # noqa: E402
 
 from model import float_ref as ref  # noqa: E402
+from model import lane_model  # noqa: E402
+from model import nrec_model  # noqa: E402
 from model import qr_model  # noqa: E402
 from model import qr_real_model  # noqa: E402
 from model import spec_constants as spec  # noqa: E402
@@ -267,7 +273,10 @@ OPTIONS = (
     ("c11", "c11) c5 with the second-best discarded path of the three highest levels completed as well"),
     ("c12", "c12) c5 as the real QR engine computes it, R and z of the bit-exact model (integer order, "
             "fixed-point rotations, output grids)"),
+    ("lane", "lane) the lane as built: bit-exact QR, K-best with every window slot and soft output, "
+             "decided by the signs of the 8-bit LLRs"),
 )
+LANE = "lane"
 
 # second discarded path at the three highest levels (8, 7, 6), counts per real column
 TOP_LEVEL_DISCARDS = (1, 1, 1, 1, 1, 2, 2, 2)
@@ -288,6 +297,41 @@ def engine_qr(h, y, mod):
     r = np.repeat(r, VECTORS, axis=0) / (1 << qr_real_model.R_FRAC) / c
     z = z.reshape(count, -1) / (1 << qr_real_model.Z_FRAC) / c
     return r, z, np.repeat(perm, VECTORS, axis=0)
+
+
+# LLR scale of the acceptance test, 2.0 in the descriptor's format
+LANE_SCALE = 2 << spec.SLV_SCALE_FRAC
+LANE_LAYERS = 4
+LANE_PROCESSES = 3
+LANE_TASK_TILES = 105
+
+
+def lane_task_errors(task):
+    """Raw bit errors and zero LLRs of the lane model's 8-bit LLR signs over a run of tiles."""
+    h_codes, y_codes, bits, mod, nrec = task
+    q = ref.bits_per_symbol(mod)
+    llrs = []
+    for h_tile, y_tile in zip(h_codes, y_codes):
+        for vector in lane_model.lane_tile(h_tile, y_tile, LANE_LAYERS, mod, LANE_SCALE, nrec, 0):
+            llrs.append([spec.llr_to_8bit(vector[layer * spec.SLV_BITS_MAX + b])
+                         for layer in range(LANE_LAYERS) for b in range(q)])
+    llrs = np.array(llrs)
+    return ref.bit_errors(llrs, bits.reshape(llrs.shape)), int((llrs == 0).sum())
+
+
+def lane_errors(h, y, bits, mod, nvar, pool):
+    """Raw bit errors and zero LLRs of the bit-exact lane over one SNR's vectors, tiles spread over the pool."""
+    tiles = h[::VECTORS]
+    assert len(h) % VECTORS == 0 and np.array_equal(np.repeat(tiles, VECTORS, axis=0), h), "vectors not in tiles"
+    scale = 1 << qr_real_model.SAMPLE_FRAC
+    h_codes = np.rint(tiles * scale)
+    y_codes = np.rint(y * scale).reshape(-1, VECTORS, y.shape[1])
+    bits = bits.reshape(len(tiles), VECTORS, *bits.shape[1:])
+    nrec = nrec_model.nrec_word(ref.nvar_code(nvar))
+    tasks = [(h_codes[lo:lo + LANE_TASK_TILES], y_codes[lo:lo + LANE_TASK_TILES], bits[lo:lo + LANE_TASK_TILES],
+              mod, nrec) for lo in range(0, len(tiles), LANE_TASK_TILES)]
+    counts = pool.map(lane_task_errors, tasks)
+    return sum(c[0] for c in counts), sum(c[1] for c in counts)
 
 
 def run_option(key, h, y, mod, nvar, order_set):
@@ -350,26 +394,44 @@ def reference_errors(h, y, bits, mod):
     return path_bit_errors(values, perm, bits, mod)
 
 
-def study(seeds, slots, keys, chunk=4096, log=print):
-    """Rows (modulation, snr, vectors, reference errors, {key: errors})."""
+def study(seeds, slots, keys, chunk=4096, log=print, tiles=None, processes=LANE_PROCESSES):
+    """Rows (modulation, snr, vectors, reference errors, {key: errors}).
+
+    tiles keeps the first tiles of every SNR alone. The lane option runs on a pool of `processes`.
+    """
     rows = []
-    for mod in (1, 2, 3):
-        data = generate(mod, seeds[mod], slots)
-        for (h, y, bits, nvar), snr in zip(data, SNR_DB[mod]):
-            start = time.time()
-            ref_errors = 0
-            errors = {key: 0 for key in keys}
-            for lo in range(0, len(h), chunk):
-                hs, ys, bs = h[lo:lo + chunk], y[lo:lo + chunk], bits[lo:lo + chunk]
-                ref_errors += reference_errors(hs, ys, bs, mod)
-                order_set = orders(hs, nvar)
-                for key in keys:
-                    values, _, perm = run_option(key, hs, ys, mod, nvar, order_set)
-                    errors[key] += path_bit_errors(values, perm, bs, mod)
-            rows.append((mod, snr, len(h), ref_errors, errors))
-            log(f"# {MOD_LABEL[mod]} {snr} dB: {len(h)} vectors, reference {ref_errors}, "
-                + ", ".join(f"{k} {errors[k]} ({errors[k] / max(ref_errors, 1):.2f})" for k in keys)
-                + f"  [{time.time() - start:.1f} s]", flush=True)
+    pool = multiprocessing.get_context("spawn").Pool(processes) if LANE in keys else None
+    try:
+        for mod in (1, 2, 3):
+            data = generate(mod, seeds[mod], slots)
+            for (h, y, bits, nvar), snr in zip(data, SNR_DB[mod]):
+                if tiles is not None:
+                    h, y, bits = h[:tiles * VECTORS], y[:tiles * VECTORS], bits[:tiles * VECTORS]
+                start = time.time()
+                ref_errors = 0
+                errors = {key: 0 for key in keys}
+                for lo in range(0, len(h), chunk):
+                    hs, ys, bs = h[lo:lo + chunk], y[lo:lo + chunk], bits[lo:lo + chunk]
+                    ref_errors += reference_errors(hs, ys, bs, mod)
+                    order_set = orders(hs, nvar)
+                    for key in keys:
+                        if key == LANE:
+                            continue
+                        values, _, perm = run_option(key, hs, ys, mod, nvar, order_set)
+                        errors[key] += path_bit_errors(values, perm, bs, mod)
+                note = ""
+                if pool is not None:
+                    lane_start = time.time()
+                    errors[LANE], zeros = lane_errors(h, y, bits, mod, nvar, pool)
+                    note = f", lane {zeros} zero LLRs in {time.time() - lane_start:.1f} s"
+                rows.append((mod, snr, len(h), ref_errors, errors))
+                log(f"# {MOD_LABEL[mod]} {snr} dB: {len(h)} vectors, reference {ref_errors}, "
+                    + ", ".join(f"{k} {errors[k]} ({errors[k] / max(ref_errors, 1):.2f})" for k in keys)
+                    + f"  [{time.time() - start:.1f} s{note}]", flush=True)
+    finally:
+        if pool is not None:
+            pool.close()
+            pool.join()
     return rows
 
 
@@ -404,6 +466,8 @@ def main():
                         help="comma-separated option keys (default all)")
     parser.add_argument("--compact", action="store_true",
                         help="print the worst ratio and the ratios at the highest SNRs only")
+    parser.add_argument("--tiles", type=int, help="only the first TILES tiles of every SNR, for a timing estimate")
+    parser.add_argument("--processes", type=int, default=LANE_PROCESSES, help="processes of the lane option")
     args = parser.parse_args()
     keys = [k for k in args.options.split(",") if k]
     print("Options:")
@@ -419,7 +483,9 @@ def main():
         samples.append(("ten-times sample (seeds 4701 to 4703, 20 slots, 20,160 vectors per SNR)", LARGE_SEEDS,
                         LARGE_SLOTS))
     for title, seeds, slots in samples:
-        rows = study(seeds, slots, keys)
+        if args.tiles is not None:
+            title += f", first {args.tiles} tiles per SNR"
+        rows = study(seeds, slots, keys, tiles=args.tiles, processes=args.processes)
         print()
         table = rst_compact_table if args.compact else rst_table
         print(table(rows, keys, title[0].upper() + title[1:]))
