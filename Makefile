@@ -49,7 +49,7 @@ elab:
 	$(ELAB_CMD)
 
 # detection order study on its ten-times sample, float real SQRD (c5), the real QR model (c12) and the
-# bit-exact lane at every SNR. It runs for about a quarter of an hour on three processes, so ci leaves it out
+# bit-exact lane at every SNR. It runs for about 11 minutes on three processes, so ci leaves it out
 order-study:
 	python3 dv/model/ordering_study.py --large --options c5,c12,lane --processes 3
 

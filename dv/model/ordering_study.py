@@ -1,7 +1,7 @@
 """Detection order study: floating-point BER ratio of the lane's search under other orders.
 
 Run as `python3 dv/model/ordering_study.py` (about 8 minutes of wall time with two threads, and
-some 15 minutes more for the lane option on three processes), with
+about 10 minutes more for the lane option on three processes), with
 --quick for the acceptance-size sample only or with --large for the ten-times sample only. It
 regenerates the vectors of dv/tests/top/test_accept_soft.py (same generator, seeds and SNRs), and a
 sample ten times larger from other seeds, and counts raw bit errors from the hard
