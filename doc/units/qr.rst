@@ -1847,11 +1847,11 @@ Known limitations
   Of its sub-units only the leader unit, the front end and the output unit
   were laid out, and the leader unit misses setup at WC by 63 ps on a path
   from input to output (Synthesis chapter).
-- With the bit-exact model of this engine and the lane's floating-point
-  search, the ten-times sample of the detection order study gives a BER
-  ratio of 1.31 at 64-QAM and 22 dB against the 1.25 of the soft-accuracy
-  requirement (``make order-study``). The floating-point order (c5) gives
-  1.32 there.
+- The bit-exact lane model gives a BER ratio of 1.29 at 64-QAM and 22 dB
+  on the ten-times sample of the detection order study, against the 1.25 of
+  the soft-accuracy requirement (``make order-study``). The bit-exact model
+  of this engine with the lane's floating-point search gives 1.31 there, and
+  the floating-point order (c5) 1.32.
 - A single seed of the fixed-point study can exceed the 5% rule (up to 1.060
   at 256-QAM), although the pooled sample meets it.
 

@@ -83,6 +83,10 @@ Options
        the R and z of the bit-exact model. It was added with that engine, so
        the tables below do not hold it, and ``make order-study`` compares it
        with c5 on the ten-times sample.
+   * - lane
+     - the lane as built, scored by the signs of its 8-bit LLRs (section
+       Built engine). Like c12 it is not in the tables below, and
+       ``make order-study`` runs it.
 
 Results
 ~~~~~~~
@@ -365,9 +369,22 @@ slots, so neither is built.
 Built engine
 ~~~~~~~~~~~~
 
-``make order-study`` runs c5 and c12 on the ten-times sample, in 222 s of
-wall time with two threads. The table gives the raw bit errors and, in
-brackets, their ratio to the reference's.
+``make order-study`` runs c5, c12 and the lane option on the ten-times
+sample. The lane option passes every tile through the bit-exact lane model
+(``dv/model/lane_model.py``): the real QR engine's model, the K-best search
+with every candidate window slot (the final list, the completed best
+discarded paths of levels 8 to 2, the column-0 and column-1 alternatives and
+the third candidate lane) and the soft-output unit. The LLR scale is the
+acceptance test's 2.0, and the noise reciprocal is the one that the lane
+receives for the sample's variance code. A bit is decided by the sign of its
+8-bit LLR, and a zero LLR counts as an error, as in the acceptance test. The
+tiles are spread over three worker processes, and the figures do not depend
+on their number, because every tile is scored on its own and the sample
+comes from the named seeds alone.
+
+The run took 644 s of wall time, 514 s of it in the lane option, with c5
+and c12 on two threads. The table gives the raw bit errors and, in brackets,
+their ratio to the reference's.
 
 .. list-table:: Ten-times sample, 20,160 vectors per SNR (``make order-study``)
    :header-rows: 1
@@ -377,21 +394,25 @@ brackets, their ratio to the reference's.
      - Reference
      - c5
      - c12
+     - lane
    * - 16-QAM
      - 9, 12, 15
      - 18,933, 4,836, 808
      - 19,104 (1.01), 4,897 (1.01), 824 (1.02)
      - 19,116 (1.01), 4,859 (1.00), 823 (1.02)
+     - 19,851 (1.05), 5,017 (1.04), 850 (1.05)
    * - 64-QAM
      - 16, 19, 22
      - 25,469, 6,964, 1,007
      - 25,977 (1.02), 7,403 (1.06), 1,334 (1.32)
      - 26,035 (1.02), 7,261 (1.04), 1,320 (1.31)
+     - 26,918 (1.06), 7,443 (1.07), 1,300 (1.29)
    * - 256-QAM
      - 22, 25, 28
      - 35,701, 10,666, 1,877
      - 36,056 (1.01), 11,085 (1.04), 2,179 (1.16)
      - 36,083 (1.01), 10,998 (1.03), 2,227 (1.19)
+     - 37,375 (1.05), 11,388 (1.07), 2,198 (1.17)
 
 Summed over the nine points c12 has 108,722 bit errors against 108,859 for
 c5 and 106,261 for the reference, and at each point its errors lie between
@@ -401,6 +422,18 @@ ratio of 1.25 at 64-QAM and 22 dB with 1.31, where c5 gives 1.32, so the miss
 comes from the order and the K=10 search. On the acceptance sample
 (``--quick --options c5,c12``) c12 reaches at most 1.18, at 256-QAM and
 28 dB, against 1.13 for c5.
+
+The lane as built misses the ratio at the same point with 1.29 (1,300
+against 1,007 errors, 81 of them zero LLRs) and meets it at the other eight.
+Over the nine points it makes 112,340 errors, 3.3% more than c12. At the
+lowest SNR of each modulation it makes 3 to 4% more than c12, an excess of
+735, 883 and 1,292 errors against 1,649, 2,113 and 2,937 zero LLRs, which
+count as errors whatever the sent bit. At the highest SNR of 64- and 256-QAM
+it makes 1.5% and 1.3% fewer errors than c12. On the acceptance sample
+(``--quick --options lane``) the lane option gives, to the third decimal,
+the nine ratios that the soft-accuracy acceptance test measured on the RTL
+(Acceptance tests, section Results), from 1.000 at 64-QAM and 22 dB to 1.140
+at 256-QAM and 28 dB.
 
 Ordering plan
 -------------

@@ -93,7 +93,8 @@ runs `make ci`: `lint`, the tests with coverage on (`test-coverage`), `elab`,
 | Four symbols, sink ready 80% of cycles | every deadline met, smallest margin 90 cycles | no deadline missed | `make test` (`test_accept_fullband.py`) |
 | 16-QAM sign agreement with exhaustive ML at 9, 12, 15 dB | 0.9947, 0.9983, 0.9998 | at least 0.99 | `make test` (`test_accept_soft.py`) |
 | Raw BER over reference, 16/64/256-QAM, three SNRs each | 1.04, 1.04, 1.10 / 1.06, 1.04, 1.00 / 1.05, 1.10, 1.14 | at most 1.25 | `make test` (`test_accept_soft.py`) |
-| The same with the QR engine's bit-exact model and the floating-point search, on the ten-times sample of the detection order study | 1.01, 1.00, 1.02 / 1.02, 1.04, 1.31 / 1.01, 1.03, 1.19 | at most 1.25 | `make order-study` |
+| The same with the bit-exact lane model and the LLR signs, on the ten-times sample of the detection order study | 1.05, 1.04, 1.05 / 1.06, 1.07, 1.29 / 1.05, 1.07, 1.17 | at most 1.25 | `make order-study` |
+| The same with the QR engine's bit-exact model and the floating-point search, on that sample | 1.01, 1.00, 1.02 / 1.02, 1.04, 1.31 / 1.01, 1.03, 1.19 | at most 1.25 | `make order-study` |
 | Bit errors of that model against a floating-point QR in the same order, summed over the nine SNRs | 108,722 against 108,859, 0.98 to 1.02 times at each SNR | none stated | `make order-study` |
 | LLR quality: LLRs at the clip value where the reference is below half of it, worst bit position over three SNRs | 1.12% (16-QAM, b0), 1.08% (64-QAM, b3), 1.46% (256-QAM, b3) | at most 2% at every bit position | `make test` (`test_accept_llr_quality.py`) |
 | Last-two-level LLRs at the clip value with the column-1 alternatives, against the model without them | 0 against 9.9% (16-QAM), 0 against 11.5% (64-QAM), 6.5% against 20.3% (256-QAM) | at most half | `make test` (`test_top_counter.py`) |
@@ -119,7 +120,7 @@ measured on the real-valued QR engine (`doc/acceptance.rst`).
 |---|---|
 | The QR engine takes 1,045,163 cells per lane against a budget of 650,000, a miss by 61% (`make synth SYNTH_TOP=slv_qr`) | Every coordinate of the rotation arrays is a carry-save follower with two micro-step trees and a compensation tree, so that no carry-propagate add falls in a step's cycles |
 | The QR engine is laid out only by its leader, front-end and output units, and the leader unit misses setup at WC by 63 ps on a path from input to output (`make pnr`) | The follower arrays (about 730,000 cells) and the conversion units have no sub-module small enough for the layout flow here, and the leader unit's failing path runs through the array in the engine, where its ports are not timed at 0.30 of the period. Its paths from register to register close with 208 ps |
-| BER ratio 1.31 at 64-QAM and 22 dB against 1.25 on the ten-times sample of the detection order study with the engine's bit-exact model (`make order-study`) | The floating-point real SQRD order gives 1.32 at this point, so the loss comes from the order and the K=10 search and not from the engine's arithmetic. The acceptance test's own vectors give 1.00 there |
+| BER ratio 1.29 at 64-QAM and 22 dB against 1.25 on the ten-times sample of the detection order study with the bit-exact lane model, 1,300 against 1,007 errors (`make order-study`) | The floating-point real SQRD order gives 1.32 at this point and the QR engine's bit-exact model with the floating-point search 1.31, so the loss comes from the order and the K=10 search and not from the lane's arithmetic. The acceptance test's own vectors give 1.00 there |
 | `slv_top` misses 2.713 ns by 61 ps by the layout estimate (`make synth`), on a step of the statistics unit's SINR divider, after -102 and -71 ps in two earlier builds with the real-valued engine | The path closes in the layout of `slv_stats_form`. `slv_top` has not been built with a higher effort or for speed |
 | The netlist test was not run with the real-valued QR engine (`make gatesim`) | The netlist of `slv_top` has 5.4 million cells, and at 2.5 million the simulator already took about 18 GB of the machine's 24 GB |
 | The netlist runs only the short top-level test (one PRB, about 500 cycles) | The netlist simulates at about 0.7 cycles per second in about 18 GB, so the full-symbol test (3,800 cycles) runs on the RTL only |
