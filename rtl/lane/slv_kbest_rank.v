@@ -97,7 +97,9 @@ module slv_kbest_rank (
       for (i = 0; i < SLV_REAL_LEVELS; i = i + 1) begin : g_row
         if (i < COL) begin : g_upd
           assign rk_c_next[i*SLV_KB_C_W+:SLV_KB_C_W] = kb_sub_mul(
-              rk_c_s1[i*SLV_KB_C_W+:SLV_KB_C_W], rk_r_s1[(i*8+COL)*SLV_R_W+:SLV_R_W], rk_sym_s1
+              rk_c_s1[i*SLV_KB_C_W+:SLV_KB_C_W],
+              rk_r_s1[(i*SLV_REAL_LEVELS+COL)*SLV_R_W+:SLV_R_W],
+              rk_sym_s1
           );
         end else begin : g_keep
           assign rk_c_next[i*SLV_KB_C_W+:SLV_KB_C_W] = rk_c_s1[i*SLV_KB_C_W+:SLV_KB_C_W];
