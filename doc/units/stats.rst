@@ -463,7 +463,7 @@ Structure
    * - ``slv_stats_form``
      - formation sequence, SINR product and normalization, page words
    * - ``slv_stats_div``
-     - normalized restoring division, 20 cycles, no divide operator
+     - normalized restoring division, 21 cycles, no divide operator
    * - ``slv_stats_page``
      - three page buffers in flops (front, waiting, forming), release and
        placement, publication numbers, read mux
@@ -498,11 +498,19 @@ Formation
 
 Each of the 64 entries of a set takes 32 cycles, allocation major. The entry
 is read in cycle 0 of its slot, both quotients start in cycle 1 and end in
-cycle 21, the SINR product (two 16 x 8 partial products and their sum),
-normalization and exponent follow in cycles 22 to 25, and the words are
-written into the forming buffer in cycles 26 to 29. Two
+cycle 22, the SINR product (two 16 x 8 partial products and their sum),
+normalization and exponent follow in cycles 23 to 26, and the words are
+written into the forming buffer in cycles 27 to 30. Two
 dividers run side by side. Each normalizes its operands to 56 bits by leading-one
-detection and a shift, and then forms one quotient bit per cycle.
+detection and a shift, forms the first trial difference in the next cycle,
+and then forms one quotient bit per cycle.
+
+A divider holds the remainder and its difference to the divisor in
+registers. Each cycle it computes the next difference for both outcomes of
+the current bit, and the sign of the registered difference selects one of
+them. The borrow of a subtraction therefore never drives the select of the
+same cycle, which keeps the carry chain of 58 bits the only long path of a
+step.
 
 Lane quality unit
 ~~~~~~~~~~~~~~~~~

@@ -51,7 +51,7 @@ localparam SLV_ST_EXP_MAX = 31;
 localparam SLV_ST_EXP_MIN = -32;
 localparam [SLV_ST_VAL_W-1:0] SLV_ST_VAL_SAT = {6'd31, 16'hFFFF};
 localparam SLV_ST_DIV_W = 56;
-localparam SLV_ST_DIV_LAT = 20;
+localparam SLV_ST_DIV_LAT = 21;
 localparam SLV_ST_PAGE_WORDS = 10;
 localparam SLV_ST_PAGES = 3;
 /* verilator lint_on UNUSEDPARAM */
