@@ -178,11 +178,11 @@ in the output unit.
      - +245
      - 914
    * - ``slv_top``
-     - 5,241,909
-     - 504,781
-     - 651,391
-     - -61
-     - -1,072
+     - 5,185,127
+     - 504,452
+     - 644,904
+     - +0.5
+     - -841
      - not run
 
 The ``slv_qr`` and ``slv_top`` rows are of the real-valued QR engine. The
@@ -199,17 +199,22 @@ RTL. On the RTL with one module per follower, before the followers were
 written as loops, the speed build (``make synth SYNTH_TOP=slv_qr
 SYNTH_GOAL=speed``) reached 2,619 ps with 1,181,464 cells, limited by the main
 leader unit's pair cycle in cycle 1 (``route_hit_q`` to ``lead_val_q``, 46
-cells). The ``slv_top`` row was measured with ``make synth NPROC=8`` at commit
-``88a075c``, in 21 min 10 s and 17.6 GB of memory. The ``slv_lane`` row is of
+cells). The ``slv_top`` row was measured with ``make synth NPROC=4`` at commit
+``70c0958``, in 25 min 35 s and 16.8 GB of memory. The ``slv_lane`` row is of
 the former complex engine (``slv_qr_sort``, ``slv_qr_order``,
 ``slv_cordic_pair`` and ``slv_cordic_dir``, now removed) and has not been
 measured again.
 
-With three engines ``slv_top`` has 5,241,909 cells, 2.1 times as many as at
-commit aba6642, and misses the clock by the layout estimate (see Open timing
-misses). On the RTL with one module per follower it had 5,350,363 cells and
--102 ps, and 5,419,148 cells and -71 ps once the leader units' copies of the
-step-start flag were kept apart.
+With three engines ``slv_top`` has 5,185,127 cells, 2.0 times as many as at
+commit aba6642, and meets the clock by the layout estimate with 0.5 ps to
+spare. Its four latest paths lie in the QR engine of lane 2 and have 0.5 to 11
+ps of slack. At commit ``88a075c``, before the statistics divider registered
+its trial difference (Quality statistics unit chapter, section Formation), it
+had 5,241,909 cells and missed the clock by 61 ps on a step of the SINR
+divider (``div_den_q`` to ``div_rem_q``, 55 cells). On the RTL with one
+module per follower it had 5,350,363 cells and -102 ps, and 5,419,148 cells
+and -71 ps once the leader units' copies of the step-start flag were kept
+apart.
 
 The rows of ``slv_kbest``, ``slv_soft`` and ``slv_lane`` were measured at
 commit aba6642, with the third candidate lane (``make synth SYNTH_TOP=<unit>``).
@@ -280,26 +285,27 @@ not synthesized again after that change. At commit eae4b94, the first with the d
      - ``g_lane[1].u_lane.out_lane_slot_q[0][213]``
      - 22
    * - ``slv_top``
-     - ``u_stats.u_form.u_div_sinr.div_den_q[0]``
-     - ``u_stats.u_form.u_div_sinr.div_rem_q[37]``
-     - 55
+     - ``g_lane[2].u_lane.u_qr.qr_main_idx_q[1]``
+     - ``g_lane[2].u_lane.u_qr.u_tail_cols.cols_pair_q[20][31]``
+     - 46
 
 Open timing misses
 ------------------
 
-``slv_top`` with the real-valued QR engine misses 2.713 ns at the slow corner
-by 61 ps by the layout estimate (``make synth``). Its latest path is a step of
-the SINR divider of the statistics unit (``div_den_q`` to ``div_rem_q``, 55
-cells), which closes in the layout of ``slv_stats_form`` at both corners. The
-leader units' first pair cycle, the latest path of ``slv_qr`` alone at commit
-``88a075c`` (+2 ps), is not the latest path of ``slv_top`` in this build. This
-is the third synthesis of ``slv_top`` with the real-valued engine, after -102
-ps and -71 ps on the RTL with one module per follower, whose latest paths were
-that pair cycle and the EVM divider. ``slv_top`` has not been built with a
-higher effort or for speed, and the miss is open. No other row of the table of
-size and setup slack misses by the layout estimate. Before the new engine the
-shortest margins were those of ``slv_kbest`` (0 ps) and ``slv_top`` (1 ps) at
-commit afcfb3b.
+``slv_top`` meets 2.713 ns at the slow corner by the layout estimate with
+0.5 ps to spare (``make synth NPROC=4`` at commit ``70c0958``). Its latest
+path runs from the engine's control register ``qr_main_idx_q`` into a
+follower of the tail array (46 cells), one of the control paths of the engine
+that no laid-out sub-unit holds (see Units above 40,000 cells). The step of
+the statistics dividers, the latest path at commit ``88a075c`` with -61 ps
+and before that the EVM divider's with -71 ps, is no longer among the latest
+paths of the estimate. A divider now registers its trial difference for both
+outcomes of a quotient bit, so the borrow of the subtraction no longer drives
+the select of the remainder in the same cycle. ``slv_top`` has not been built
+with a higher effort or for speed, so its margin beyond the estimate is not
+known. No row of the table of size and setup slack misses by the layout
+estimate. Before the new engine the shortest margins were those of
+``slv_kbest`` (0 ps) and ``slv_top`` (1 ps) at commit afcfb3b.
 
 The real-valued QR engine alone meets the clock by the layout estimate with
 2 ps to spare, and its netlist before repair misses it by 640 ps. Built for
@@ -431,14 +437,17 @@ the limit, so it is laid out whole.
    * - ``slv_lane``
      - 718,674
      - ``slv_kbest_root``, ``slv_ped_sort``, ``slv_kbest_compl``,
-       ``slv_lane_quality``, ``slv_soft_gain``
+       ``slv_kbest_alt``, ``slv_kbest_rank``, ``slv_lane_quality``,
+       ``slv_soft_gain``
      - PED and residual multiply-add of the first-child stage, the
        multiply-add that updates the residuals of the rows below, the
-       sorter, the completion residual, the signal squares of the quality
-       estimate, the gain mantissa
+       sorter, the completion residual, the counter-hypotheses of the last
+       two levels, the interference update of the ranked paths, the signal
+       squares of the quality estimate, the gain mantissa
    * - ``slv_stats``
      - 55,536
-     - ``slv_stats_acc``, ``slv_stats_form``, ``slv_stats_page``
+     - ``slv_stats_acc``, ``slv_stats_form``, ``slv_stats_div``,
+       ``slv_stats_page``
      - lane select and energy sums ahead of the register-file macros, the
        SINR and EVM dividers, the host read path
    * - ``slv_qr``
@@ -456,10 +465,20 @@ unit, whose square of a diagonal product runs through 46 cells, the chosen
 sub-units hold the deepest arithmetic of the K-best search and of the
 quality estimate. In the statistics unit the accumulator holds the lane and
 position select and the sum of two levels' energies that feed the
-register-file macros (44 cells), the formatter holds both dividers (51 cells
-for one quotient bit), and the page holds the host read multiplexer, which
+register-file macros (44 cells), the formatter holds both dividers (46 cells
+for one quotient bit, from the step decode through the operand select and the
+subtraction into ``div_trial_q``), and the page holds the host read multiplexer, which
 is the latest path of ``slv_stats`` from port to port. Together the three
-hold all of ``slv_stats`` but its set control and per-set counts.
+hold all of ``slv_stats`` but its set control and per-set counts. The divider
+``slv_stats_div`` is also laid out alone, so that its step is timed between
+its own registers.
+
+The counter-hypotheses of the last two levels and the third candidate lane
+added two modules to the K-best search, which are laid out whole.
+``slv_kbest_alt`` forms the counter-hypotheses of columns 0 and 1 (latest path
+24 cells, ``al_c0_mod_q`` to ``al_c0_a0_q``), and ``slv_kbest_rank`` holds
+the ranked paths of levels 4 to 7 and their interference update (39 cells,
+``rk_path_s1`` to ``rk_c_s2``).
 
 The followers of the QR engine have no module of their own. Each follower
 array ``slv_qr_cols`` holds its followers as loops over arrays (96 in the main
@@ -620,14 +639,21 @@ Layout results
 
 Cells and area are those of the routed layout, with the hold buffers and tap
 cells and without the fill. Utilization is that area over the core area.
-Slacks are in ps. The first fourteen units were measured by one call of
-``make pnr NUM_CORES=2`` with ``PNR_UNITS`` set to those units.
-Commits were made while it ran, so the sources range from commit
-``76fe9fe`` to ``742124c``, and the commit of each unit is given in
-``tools/logs/pnr.txt``. ``slv_lane_quality`` was first measured with
-uncommitted changes to ``rtl/lane/slv_lane_quality.v``. It was laid out again
-alone by ``make pnr PNR_UNITS=slv_lane_quality`` at the commit that holds
-them, with the same figures.
+Slacks are in ps. The first six units were measured by one call of
+``make pnr NUM_CORES=2`` with ``PNR_UNITS`` set to the fourteen units of the
+list at that time. Commits were made while it ran, so their sources range
+from commit ``76fe9fe`` to ``a1d16a2``, and the commit of each unit is given
+in ``tools/logs/pnr.txt``.
+
+The K-best, soft-output, lane quality and statistics units were laid out
+again at commit ``7dcd772``, after the counter-hypotheses, the count of
+dropped records, the third candidate lane and the divider's registered trial
+difference, by three calls of ``make pnr NUM_CORES=2`` that together cover
+those eleven units and ``slv_soft_llr``. ``slv_kbest_alt``,
+``slv_kbest_rank`` and ``slv_stats_div`` were laid out for the first time.
+``slv_kbest_root``, ``slv_kbest_compl``, ``slv_soft_gain`` and
+``slv_stats_page``, whose RTL did not change, gave the same figures as at
+commit ``9ff0c67`` and ``742124c`` but for the run time.
 
 The three sub-units of the QR engine were measured by two calls of
 ``make pnr NUM_CORES=4`` on the RTL of commit ``d78e4a2`` with the real-valued
@@ -689,17 +715,29 @@ instances left in the routed netlist.
      - 4,338
      - 58 %
    * - ``slv_ped_sort``
-     - 2,411
-     - 2,969
-     - 99
-     - 311
-     - 52 %
+     - 2,370
+     - 3,027
+     - 97
+     - 317
+     - 53 %
    * - ``slv_kbest_compl``
      - 5,303
      - 8,024
      - 764
      - 914
      - 58 %
+   * - ``slv_kbest_alt``
+     - 20,411
+     - 36,088
+     - 11,514
+     - 4,275
+     - 62 %
+   * - ``slv_kbest_rank``
+     - 4,218
+     - 7,418
+     - 1,569
+     - 807
+     - 64 %
    * - ``slv_soft_gain``
      - 1,306
      - 1,602
@@ -707,23 +745,29 @@ instances left in the routed netlist.
      - 180
      - 51 %
    * - ``slv_lane_quality``
-     - 35,307
-     - 59,647
-     - 18,780
-     - 6,984
+     - 35,472
+     - 60,106
+     - 19,110
+     - 7,091
      - 64 %
    * - ``slv_stats_acc``
-     - 12,464
-     - 28,111
-     - 11,447
-     - 3,750
-     - 68 %
+     - 11,646
+     - 25,780
+     - 9,890
+     - 3,527
+     - 66 %
    * - ``slv_stats_form``
-     - 5,267
-     - 7,947
-     - 687
-     - 779
+     - 5,545
+     - 8,476
+     - 926
+     - 846
      - 60 %
+   * - ``slv_stats_div``
+     - 1,869
+     - 2,575
+     - 337
+     - 259
+     - 56 %
    * - ``slv_stats_page``
      - 30,969
      - 57,802
@@ -830,17 +874,17 @@ instances left in the routed netlist.
      - 41,653
      - 0
      - equivalent
-     - 213
+     - 128
      - ``make pnr``
    * - ``slv_ped_sort``
-     - +247
-     - +42
-     - +1,090
+     - +326
+     - +52
+     - +1,120
      - +9
-     - 2,898
+     - 2,958
      - 0
      - equivalent
-     - 72
+     - 66
      - ``make pnr``
    * - ``slv_kbest_compl``
      - +442
@@ -850,7 +894,27 @@ instances left in the routed netlist.
      - 9,723
      - 0
      - equivalent
-     - 93
+     - 81
+     - ``make pnr``
+   * - ``slv_kbest_alt``
+     - +496
+     - +37
+     - +836
+     - +5
+     - 37,255
+     - 0
+     - equivalent
+     - 154
+     - ``make pnr``
+   * - ``slv_kbest_rank``
+     - +916
+     - +36
+     - +1,610
+     - +7
+     - 8,195
+     - 0
+     - equivalent
+     - 57
      - ``make pnr``
    * - ``slv_soft_gain``
      - +309
@@ -860,37 +924,47 @@ instances left in the routed netlist.
      - 1,759
      - 0
      - equivalent
-     - 78
+     - 68
      - ``make pnr``
    * - ``slv_lane_quality``
-     - +358
-     - +35
-     - +1,397
-     - +4
-     - 62,844
+     - +305
+     - +32
+     - +1,322
+     - +6
+     - 63,336
      - 0
      - equivalent
-     - 231
+     - 128
      - ``make pnr``
    * - ``slv_stats_acc``
-     - +585
-     - +56
-     - +1,497
-     - +7
-     - 29,662
+     - +427
+     - +33
+     - +1,482
+     - +6
+     - 27,393
      - 0
      - equivalent
-     - 123
+     - 93
      - ``make pnr``
    * - ``slv_stats_form``
-     - +234
-     - +23
-     - +787
-     - +7
-     - 9,180
+     - +341
+     - +48
+     - +828
+     - +8
+     - 9,728
      - 0
      - equivalent
-     - 87
+     - 78
+     - ``make pnr``
+   * - ``slv_stats_div``
+     - +246
+     - +49
+     - +1,485
+     - +8
+     - 2,584
+     - 0
+     - equivalent
+     - 49
      - ``make pnr``
    * - ``slv_stats_page``
      - +280
@@ -900,7 +974,7 @@ instances left in the routed netlist.
      - 56,311
      - 0
      - equivalent
-     - 217
+     - 130
      - ``make pnr``
    * - ``slv_qr_lead``
      - -63
@@ -953,16 +1027,16 @@ and the lines of ``syn/check_layout.py``.
      - Run time (s)
      - Target
    * - ``slv_soft_llr``
-     - 46,908
-     - 62,857
-     - +367
-     - +19
-     - +1,138
-     - +5
-     - 70,552
+     - 49,051
+     - 66,390
+     - +368
+     - +39
+     - +1,140
+     - +4
+     - 73,873
      - 0
      - equivalent
-     - 506
+     - 214
      - ``make pnr``
    * - ``slv_kbest_level``
      - 59,161
@@ -983,7 +1057,7 @@ of commit ``76fe9fe``. Both close with more than 360 ps of setup slack at WC,
 so the level's head slot read and the gain product of the LLRs keep a margin
 after layout as well.
 
-Hold repair adds up to 3.6 hold buffers for every register
+Hold repair adds up to 3.3 hold buffers for every register
 (``slv_stats_acc``), and the cell count after routing is 1.1 to 2.5 times that
 of synthesis. ``slv_ped_sort`` needs 0.3 for every register. The reason for
 the buffers is the 50 ps clock uncertainty, which ``syn/constraints.sdc``
