@@ -508,9 +508,8 @@ and then forms one quotient bit per cycle.
 A divider holds the remainder and its difference to the divisor in
 registers. Each cycle it computes the next difference for both outcomes of
 the current bit, and the sign of the registered difference selects one of
-them. The borrow of a subtraction therefore never drives the select of the
-same cycle, which keeps the carry chain of 58 bits the only long path of a
-step.
+them. The borrow of a subtraction therefore never drives a select in the
+same cycle, and a step holds one 58-bit subtraction and a two-way select.
 
 Lane quality unit
 ~~~~~~~~~~~~~~~~~
