@@ -1039,23 +1039,27 @@ and the lines of ``syn/check_layout.py``.
      - 214
      - ``make pnr``
    * - ``slv_kbest_level``
-     - 59,161
-     - 103,477
-     - +368
-     - +48
-     - +1,146
-     - +6
-     - 104,842
+     - 70,910
+     - 118,047
+     - +185
+     - +49
+     - +1,066
+     - +1
+     - 119,750
      - 0
      - equivalent
-     - 803
+     - 297
      - ``make pnr``
 
-``slv_soft_llr`` and ``slv_kbest_level`` were measured with
-``make pnr PNR_UNITS="slv_soft_llr slv_kbest_level" NUM_CORES=2`` on the RTL
-of commit ``76fe9fe``. Both close with more than 360 ps of setup slack at WC,
-so the level's head slot read and the gain product of the LLRs keep a margin
-after layout as well.
+``slv_soft_llr`` was laid out with the lane and statistics units at commit
+``7dcd772``, and ``slv_kbest_level`` by
+``make pnr PNR_UNITS=slv_kbest_level NUM_CORES=2`` at the same commit. The
+level grew from 59,161 to 70,910 cells with the ranked paths and the third
+candidate lane. Its worst setup slack at WC (+185 ps) is on a path from its
+input ``lv_in_b`` into PE-II, which is timed with the port delay of 0.30 of
+the period, and its paths from register to register close with 573 ps. ``slv_soft_llr`` closes with 368 ps, so the
+level's head slot read and the gain product of the LLRs keep a margin after
+layout. The hold slack of the level at BC is only 1 ps.
 
 Hold repair adds up to 3.3 hold buffers for every register
 (``slv_stats_acc``), and the cell count after routing is 1.1 to 2.5 times that
