@@ -424,7 +424,7 @@ to extend.
 Units above 40,000 cells
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``slv_output`` synthesizes to 40,093 cells for layout. It is only just over
+``slv_output`` synthesizes to 40,129 cells for layout. It is only just over
 the limit, so it is laid out whole.
 
 .. list-table:: Sub-units laid out in place of a large unit
@@ -639,11 +639,15 @@ Layout results
 
 Cells and area are those of the routed layout, with the hold buffers and tap
 cells and without the fill. Utilization is that area over the core area.
-Slacks are in ps. The first six units were measured by one call of
-``make pnr NUM_CORES=2`` with ``PNR_UNITS`` set to the fourteen units of the
-list at that time. Commits were made while it ran, so their sources range
-from commit ``76fe9fe`` to ``a1d16a2``, and the commit of each unit is given
-in ``tools/logs/pnr.txt``.
+Slacks are in ps. ``slv_dispatch``, ``slv_timing``, ``slv_chan_store`` and
+``slv_ingest`` were measured by one call of ``make pnr NUM_CORES=2`` with
+``PNR_UNITS`` set to the fourteen units of the list at that time. Commits
+were made while it ran, so their sources are of commit ``76fe9fe`` and
+``da5fd68``, as ``tools/logs/pnr.txt`` gives for each unit. ``slv_host`` and
+``slv_output``, which changed since with the count of dropped records and the
+reset of TKEEP and TLAST, were laid out again by
+``make pnr PNR_UNITS="slv_host slv_output" NUM_CORES=2`` at commit
+``0709ed2``, whose RTL is that of ``7dcd772``.
 
 The K-best, soft-output, lane quality and statistics units were laid out
 again at commit ``7dcd772``, after the counter-hypotheses, the count of
@@ -685,11 +689,11 @@ instances left in the routed netlist.
      - 942
      - 63 %
    * - ``slv_host``
-     - 22,188
-     - 37,693
-     - 10,223
-     - 4,833
-     - 60 %
+     - 22,723
+     - 38,913
+     - 10,673
+     - 4,924
+     - 61 %
    * - ``slv_chan_store``
      - 15,579
      - 39,053
@@ -703,10 +707,10 @@ instances left in the routed netlist.
      - 1,382
      - 66 %
    * - ``slv_output``
-     - 40,093
-     - 68,958
-     - 22,003
-     - 8,377
+     - 40,129
+     - 69,165
+     - 22,133
+     - 8,400
      - 61 %
    * - ``slv_kbest_root``
      - 26,467
@@ -827,14 +831,14 @@ instances left in the routed netlist.
      - 174
      - ``make pnr``
    * - ``slv_host``
-     - +486
-     - +16
-     - +799
-     - +5
-     - 37,008
+     - +552
+     - +33
+     - +825
+     - +3
+     - 38,254
      - 0
      - equivalent
-     - 403
+     - 154
      - ``make pnr``
    * - ``slv_chan_store``
      - +499
@@ -857,14 +861,14 @@ instances left in the routed netlist.
      - 133
      - ``make pnr``
    * - ``slv_output``
-     - +887
-     - +31
-     - +963
-     - +6
-     - 68,457
+     - +881
+     - +28
+     - +961
+     - +5
+     - 68,662
      - 0
      - equivalent
-     - 249
+     - 202
      - ``make pnr``
    * - ``slv_kbest_root``
      - +440
