@@ -665,7 +665,15 @@ engine not yet committed, ``slv_qr_lead`` in the first call and
 ``slv_qr_front`` in the second. Writing the followers as loops left their RTL
 unchanged. ``slv_qr_out`` was in both calls and stopped at pin placement in
 the first, before its utilization was set. Their hold buffers are the ``hold``
-instances left in the routed netlist.
+instances left in the routed netlist. The engine's later commits (``88a075c``,
+``a3e9cae`` and ``923338d``) touch these sub-units, so they were laid out
+again by ``make pnr PNR_UNITS="slv_qr_out slv_qr_front slv_qr_lead"
+NUM_CORES=2``. Commits were made while it ran, so the sources are those of
+commit ``0709ed2`` (``slv_qr_out``) and ``ecd71fb``, whose RTL is that of
+``7dcd772``.
+Every figure of the tables below came out the same but for the run time
+(136, 330 and 582 s on two cores), and ``slv_qr_lead`` still misses setup at
+WC by 63 ps on its path from input to output.
 
 .. list-table:: Size after routing
    :header-rows: 1
