@@ -48,12 +48,23 @@ cd "$out_dir"
 # the netlist build takes some 18 GB, so it is built on one thread
 poppy_args=(--threads "$threads" --build-threads 1 --timescale-override 1ns/1ps -nospecify --cache "$out_dir/cache" -f "$sources")
 
+# peak memory of a run, from the kernel's count
+timed() {
+  local name=$1
+  shift
+  /usr/bin/time -f '%M' -o "$out_dir/$name.peak" "$@"
+}
+
+peak() {
+  echo "peak $(tail -1 "$out_dir/$1.peak" 2>/dev/null) kB"
+}
+
 run_reset() {
   local log=$out_dir/reset.log
   local start=$SECONDS
-  poppy sim "${poppy_args[@]}" "$repo/dv/tests/gate/slv_gate_reset_tb.sv" --top slv_gate_reset_tb > "$log" 2>&1
+  timed reset poppy sim "${poppy_args[@]}" "$repo/dv/tests/gate/slv_gate_reset_tb.sv" --top slv_gate_reset_tb > "$log" 2>&1
   local result=$?
-  echo "reset from X: exit $result, $((SECONDS - start)) s"
+  echo "reset from X: exit $result, $((SECONDS - start)) s, $(peak reset)"
   grep '^reset check: ' "$log"
   if [ $result -ne 0 ] || ! grep -q '^reset check: [0-9]* cycles checked' "$log" || grep -q '^ERROR' "$log"; then
     echo "reset from X: FAIL, see $log"
@@ -75,12 +86,12 @@ run_test() {
     PYTHONPATH=$repo/dv:$repo/dv/tests/gate \
     PYGPI_PYTHON_BIN="$(cocotb-config --python-bin)" \
     GPI_USERS="$(cocotb-config --libpython);$(cocotb-config --pygpi-entry-point)" \
-    poppy sim "${poppy_args[@]}" --top slv_top -vpi "$(cocotb-config --lib-name-path vpi icarus)" \
+    timed "$name" poppy sim "${poppy_args[@]}" --top slv_top -vpi "$(cocotb-config --lib-name-path vpi icarus)" \
     > "$log" 2>&1
   local result=$?
-  echo "top-level test $name: exit $result, $((SECONDS - start)) s"
-  grep -E 'measured|scoreboard:|cycles [0-9]+, RE beats' "$log" | grep -v 'measured: cycle' | sed 's/^ *[0-9.]*ns *//'
-  grep 'measured: cycle' "$log" | tail -1 | sed 's/^ *[0-9.]*ns *//'
+  echo "top-level test $name: exit $result, $((SECONDS - start)) s, $(peak "$name")"
+  grep -E 'measured|scoreboard:|cycles [0-9]+, RE beats' "$log" | grep -v 'measured: cycle' | sed -E 's/^ *[0-9.]*ns *//; s/^INFO +test +//'
+  grep 'measured: cycle' "$log" | tail -1 | sed -E 's/^ *[0-9.]*ns *//; s/^INFO +test +//'
 
   # a failed cocotb test still exits 0, so the verdict is read from its results
   python3 - "$results" <<'EOF'
