@@ -80,9 +80,15 @@ PNR_UNITS ?= slv_dispatch slv_timing slv_host slv_chan_store slv_ingest slv_outp
   slv_stats_acc slv_stats_form slv_stats_page slv_qr_lead slv_qr_front slv_qr_out
 PNR_DIR ?= $(BUILD)/pnr
 
-.PHONY: pnr gatesim
+.PHONY: pnr gatesim gatesim-synth
 
-# four-state runs of the RTL and of the netlist of make synth, each from X
+# slv_top with the lanes kept as one module, for the netlist simulation
+gatesim-synth:
+	mkdir -p $(GATESIM_SYNTH_DIR)
+	set -o pipefail; $(GATESIM_SYNTH_CMD) 2>&1 | tee $(GATESIM_SYNTH_DIR)/slv_top.log
+	cat $(GATESIM_SYNTH_DIR)/slv_top.summary
+
+# four-state runs of the RTL and of the netlist of make gatesim-synth, each from X
 gatesim:
 	$(GATESIM_RTL_CMD)
 	$(GATESIM_CMD)
