@@ -9,6 +9,8 @@ from tb.scoreboard import Scoreboard
 from tb.sequences import send_channels, send_symbol
 from tb.stimulus import Scenario
 
+from gate_replay import Recorder, replay_dir
+
 SEED_GATE_TILES = 9101
 SEED_GATE_SHORT = 9102
 
@@ -37,6 +39,10 @@ async def log_progress(env):
 async def detect_one_symbol(dut, seed, alloc, channel_wait, re_wait, symbol_args=None, llr_idle_args=None):
     """Program one allocation, send its channel and symbol 0, and check every LLR beat against the model."""
     env = SlvEnv(dut)
+    recorder = None
+    if replay_dir() is not None:
+        recorder = Recorder(dut, replay_dir())
+        recorder.start()
     await env.start()
     cocotb.start_soon(log_progress(env))
     scenario = Scenario(seed)
@@ -59,6 +65,8 @@ async def detect_one_symbol(dut, seed, alloc, channel_wait, re_wait, symbol_args
                     len(board.model.tiles), len(env.sink.beats), sorted(set(comparison.latencies)), counters)
     assert not board.model.llr_agnostic
     assert not any(tile.erase for tile in board.model.tiles)
+    if recorder is not None:
+        recorder.write(env, board, counters)
     return env, board
 
 
