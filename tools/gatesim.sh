@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: tools/gatesim.sh NETLIST|rtl OUT_DIR THREADS [reset] [short] [symbol]
+# usage: tools/gatesim.sh NETLIST|rtl OUT_DIR THREADS [reset] [replay] [short] [symbol]
 set -u
 
 design=$1
@@ -8,7 +8,7 @@ threads=$3
 shift 3
 steps=("$@")
 if [ ${#steps[@]} -eq 0 ]; then
-  steps=(reset short symbol)
+  steps=(reset replay short symbol)
 fi
 repo=$(cd "$(dirname "$0")/.." && pwd)
 stdcell=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/verilog/stdcell
@@ -41,12 +41,16 @@ else
 fi
 echo "-F $repo/rtl/slv_macros.f" >> "$sources"
 
+# the recording of the replay step always runs on the RTL
+rtl_sources=$out_dir/rtl_sources.f
+printf '%s\n' "-F $repo/rtl/slv_top.f" "-F $repo/rtl/slv_macros.f" > "$rtl_sources"
+
 # the simulator runs in the output folder, where a failed test leaves its logs
 cd "$out_dir"
 
 # the cell models set 1ns/10ps, too coarse for the clock of the top-level test;
-# the netlist build takes some 18 GB, so it is built on one thread
-poppy_args=(--threads "$threads" --build-threads 1 --timescale-override 1ns/1ps -nospecify --cache "$out_dir/cache" -f "$sources")
+# builds run on one thread to keep their memory down
+poppy_args=(--threads "$threads" --build-threads 1 --timescale-override 1ns/1ps -nospecify)
 
 # peak memory of a run, from the kernel's count
 timed() {
@@ -62,7 +66,8 @@ peak() {
 run_reset() {
   local log=$out_dir/reset.log
   local start=$SECONDS
-  timed reset poppy sim "${poppy_args[@]}" "$repo/dv/tests/gate/slv_gate_reset_tb.sv" --top slv_gate_reset_tb > "$log" 2>&1
+  timed reset poppy sim "${poppy_args[@]}" --cache "$out_dir/cache" -f "$sources" \
+    "$repo/dv/tests/gate/slv_gate_reset_tb.sv" --top slv_gate_reset_tb > "$log" 2>&1
   local result=$?
   echo "reset from X: exit $result, $((SECONDS - start)) s, $(peak reset)"
   grep '^reset check: ' "$log"
@@ -73,23 +78,31 @@ run_reset() {
   echo "reset from X: pass"
 }
 
+# a cocotb test through VPI, which costs the netlist of slv_top more memory than
+# the machine has; the optional folder records the test for the replay step
 run_test() {
   local name=$1
-  local log=$out_dir/$name.log
-  local results=$out_dir/$name.xml
+  local test_sources=$2
+  local cache=$3
+  local record=${4:-}
+  local label=$name${record:+_record}
+  local log=$out_dir/$label.log
+  local results=$out_dir/$label.xml
   local start=$SECONDS
   rm -f "$results"
-  COCOTB_TEST_MODULES=gate_top_tiles \
+  SLV_GATE_REPLAY_DIR=$record \
+    COCOTB_TEST_MODULES=gate_top_tiles \
     COCOTB_TESTCASE=$name \
     COCOTB_TOPLEVEL=slv_top \
     COCOTB_RESULTS_FILE=$results \
     PYTHONPATH=$repo/dv:$repo/dv/tests/gate \
     PYGPI_PYTHON_BIN="$(cocotb-config --python-bin)" \
     GPI_USERS="$(cocotb-config --libpython);$(cocotb-config --pygpi-entry-point)" \
-    timed "$name" poppy sim "${poppy_args[@]}" --top slv_top -vpi "$(cocotb-config --lib-name-path vpi icarus)" \
+    timed "$label" poppy sim "${poppy_args[@]}" --cache "$cache" -f "$test_sources" \
+    --top slv_top -vpi "$(cocotb-config --lib-name-path vpi icarus)" \
     > "$log" 2>&1
   local result=$?
-  echo "top-level test $name: exit $result, $((SECONDS - start)) s, $(peak "$name")"
+  echo "top-level test $label: exit $result, $((SECONDS - start)) s, $(peak "$label")"
   grep -E 'measured|scoreboard:|cycles [0-9]+, RE beats' "$log" | grep -v 'measured: cycle' | sed -E 's/^ *[0-9.]*ns *//; s/^INFO +test +//'
   grep 'measured: cycle' "$log" | tail -1 | sed -E 's/^ *[0-9.]*ns *//; s/^INFO +test +//'
 
@@ -111,11 +124,35 @@ EOF
   [ $? -eq 0 ] && [ $result -eq 0 ]
 }
 
+# the short test recorded on the RTL against the model, then its inputs replayed
+# on the design without VPI and its outputs checked against the recorded model
+run_replay() {
+  local record=$out_dir/replay
+  local log=$out_dir/replay.log
+  rm -rf "$record"
+  if ! run_test one_prb_short_symbol "$rtl_sources" "$out_dir/cache_rtl" "$record"; then
+    echo "replay: FAIL, the recording on the RTL did not pass"
+    return 1
+  fi
+  local start=$SECONDS
+  timed replay poppy sim "${poppy_args[@]}" --cache "$out_dir/cache" -f "$sources" \
+    "$repo/dv/tests/gate/slv_gate_replay_tb.sv" --top slv_gate_replay_tb "+replay=$record" > "$log" 2>&1
+  local result=$?
+  echo "replay of one_prb_short_symbol: exit $result, $((SECONDS - start)) s, $(peak replay)"
+  grep -E '^(ERROR )?replay: ' "$log"
+  if [ $result -ne 0 ] || ! grep -q '^replay: .* 0 errors$' "$log" || grep -q '^ERROR' "$log"; then
+    echo "replay: FAIL, see $log"
+    return 1
+  fi
+  echo "replay: pass"
+}
+
 for step in "${steps[@]}"; do
   case $step in
     reset) run_reset || status=1 ;;
-    short) run_test one_prb_short_symbol || status=1 ;;
-    symbol) run_test one_allocation_one_symbol || status=1 ;;
+    replay) run_replay || status=1 ;;
+    short) run_test one_prb_short_symbol "$sources" "$out_dir/cache" || status=1 ;;
+    symbol) run_test one_allocation_one_symbol "$sources" "$out_dir/cache" || status=1 ;;
     *)
       echo "gatesim: unknown step $step"
       status=1
