@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: tools/gatesim.sh NETLIST|rtl OUT_DIR THREADS [reset] [replay] [short] [symbol]
+# usage: tools/gatesim.sh NETLIST|rtl OUT_DIR THREADS [reset] [replay] [replay-symbol] [short] [symbol]
 set -u
 
 design=$1
@@ -8,7 +8,7 @@ threads=$3
 shift 3
 steps=("$@")
 if [ ${#steps[@]} -eq 0 ]; then
-  steps=(reset replay short symbol)
+  steps=(reset replay replay-symbol short symbol)
 fi
 repo=$(cd "$(dirname "$0")/.." && pwd)
 stdcell=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/verilog/stdcell
@@ -124,33 +124,36 @@ EOF
   [ $? -eq 0 ] && [ $result -eq 0 ]
 }
 
-# the short test recorded on the RTL against the model, then its inputs replayed
-# on the design without VPI and its outputs checked against the recorded model
+# a top-level test recorded on the RTL against the model, then its inputs
+# replayed on the design without VPI and its outputs checked against the model
 run_replay() {
-  local record=$out_dir/replay
-  local log=$out_dir/replay.log
+  local step=$1
+  local name=$2
+  local record=$out_dir/$step
+  local log=$out_dir/$step.log
   rm -rf "$record"
-  if ! run_test one_prb_short_symbol "$rtl_sources" "$out_dir/cache_rtl" "$record"; then
-    echo "replay: FAIL, the recording on the RTL did not pass"
+  if ! run_test "$name" "$rtl_sources" "$out_dir/cache_rtl" "$record"; then
+    echo "$step: FAIL, the recording on the RTL did not pass"
     return 1
   fi
   local start=$SECONDS
-  timed replay poppy sim "${poppy_args[@]}" --cache "$out_dir/cache" -f "$sources" \
+  timed "$step" poppy sim "${poppy_args[@]}" --cache "$out_dir/cache" -f "$sources" \
     "$repo/dv/tests/gate/slv_gate_replay_tb.sv" --top slv_gate_replay_tb "+replay=$record" > "$log" 2>&1
   local result=$?
-  echo "replay of one_prb_short_symbol: exit $result, $((SECONDS - start)) s, $(peak replay)"
+  echo "$step, $name replayed: exit $result, $((SECONDS - start)) s, $(peak "$step")"
   grep -E '^(ERROR )?replay: ' "$log"
   if [ $result -ne 0 ] || ! grep -q '^replay: .* 0 errors$' "$log" || grep -q '^ERROR' "$log"; then
-    echo "replay: FAIL, see $log"
+    echo "$step: FAIL, see $log"
     return 1
   fi
-  echo "replay: pass"
+  echo "$step: pass"
 }
 
 for step in "${steps[@]}"; do
   case $step in
     reset) run_reset || status=1 ;;
-    replay) run_replay || status=1 ;;
+    replay) run_replay replay one_prb_short_symbol || status=1 ;;
+    replay-symbol) run_replay replay-symbol one_allocation_one_symbol || status=1 ;;
     short) run_test one_prb_short_symbol "$sources" "$out_dir/cache" || status=1 ;;
     symbol) run_test one_allocation_one_symbol "$sources" "$out_dir/cache" || status=1 ;;
     *)
