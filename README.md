@@ -82,7 +82,7 @@ make lint test elab
 `.ci/run` installs the Python packages of `dv/requirements.txt` and ccache and
 runs `make ci`: `lint`, the tests with coverage on (`test-coverage`), `elab`,
 `formal`, `mutants` and the coverage report (`coverage`). `make synth`,
-`make pnr` and `make gatesim` run outside CI.
+`make pnr`, `make gatesim-synth` and `make gatesim` run outside CI.
 
 ## Measured results
 
@@ -104,7 +104,7 @@ runs `make ci`: `lint`, the tests with coverage on (`test-coverage`), `elab`,
 | Proofs of order, exact latency, credit and loss on the dispatcher and output unit | pass, unbounded (k-induction) | pass | `make formal` |
 | Mutants, 42 one-line faults | 38 killed, 2 waived as equivalent in use, 2 proved equivalent | every fault killed, proved equivalent or at most 2 waived | `make mutants` |
 | Layout of 17 units and sub-units (table in `doc/synthesis.rst`) | every net routed, no router DRC violation, each routed netlist equivalent to its RTL, no negative setup or hold slack at WC and BC but for the QR engine's leader unit, which misses setup at WC by 63 ps from input to output | no violation, no negative slack | `make pnr` |
-| Netlist of `slv_top` from X in four states, former complex QR engine | control outputs known from the release, one top-level test of one PRB passes against the model | both | `make gatesim` |
+| Netlist of `slv_top` with the lanes as one module (`make gatesim-synth`, 5,067,196 cells) from X in four states | control outputs known from the release, the one-PRB and the full-symbol top-level tests replayed on it match the model, at most 6.1 GB and 86 s a step | both, on the 24 GB machine | `make gatesim` |
 
 The lane and the statistics unit are laid out by the sub-units that hold
 their deepest paths, the QR engine by its leader, front-end and output units,
@@ -121,6 +121,6 @@ measured on the real-valued QR engine (`doc/acceptance.rst`).
 | The QR engine is laid out only by its leader, front-end and output units, and the leader unit misses setup at WC by 63 ps on a path from input to output (`make pnr`) | The follower arrays (about 730,000 cells) and the conversion units have no sub-module small enough for the layout flow here, and the leader unit's failing path runs through the array in the engine, where its ports are not timed at 0.30 of the period. Its paths from register to register close with 208 ps |
 | BER ratio 1.31 at 64-QAM and 22 dB against 1.25 on the ten-times sample of the detection order study with the engine's bit-exact model (`make order-study`) | The floating-point real SQRD order gives 1.32 at this point, so the loss comes from the order and the K=10 search and not from the engine's arithmetic. The acceptance test's own vectors give 1.00 there |
 | `slv_top` misses 2.713 ns by 61 ps by the layout estimate (`make synth`), on a step of the statistics unit's SINR divider, after -102 and -71 ps in two earlier builds with the real-valued engine | The path closes in the layout of `slv_stats_form`. `slv_top` has not been built with a higher effort or for speed |
-| The netlist test was not run with the real-valued QR engine (`make gatesim`) | The netlist of `slv_top` has 5.4 million cells, and at 2.5 million the simulator already took about 18 GB of the machine's 24 GB |
-| The netlist runs only the short top-level test (one PRB, about 500 cycles) | The netlist simulates at about 0.7 cycles per second in about 18 GB, so the full-symbol test (3,800 cycles) runs on the RTL only |
+| The top-level tests run on the netlist only as replays of their recordings on the RTL, which never stall the LLR stream (`make gatesim`) | Through VPI the simulator takes about ten times the memory of a plain testbench, more than the 24 GB of the machine for this netlist |
+| The netlist test runs on the netlist of `make gatesim-synth`, in which the lanes are one module and the paths across its ports are not timed, and not on the flat netlist of `make synth` | Synthesis with the lanes kept takes 4.8 GB and 12 minutes on two threads, against about 17.6 GB and 21 minutes on eight for the flat netlist |
 | `make pnr` was not run after the counter-hypothesis, dropped-record and third-lane changes but for the QR engine's units, and the modules `slv_kbest_alt` and `slv_kbest_rank` are not among the layout units | The changed units were synthesized (`doc/synthesis.rst`). The layout figures above are from the commits named there |
