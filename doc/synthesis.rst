@@ -1003,6 +1003,7 @@ them, have only the figures of the layout estimate of
 ``make synth SYNTH_TOP=slv_qr``. The whole engine was left for later because
 the leader unit misses setup at its ports.
 
-The netlist of ``slv_top`` with the real-valued engine has not been simulated
-at gate level. The netlist build took about 17 GB at 2.5 million cells, and
-at 5,350,363 cells it would need more than the 23 GB of the machine.
+The flat netlist of ``slv_top`` with the real-valued engine has not been
+simulated at gate level. The netlist test runs on the netlist of ``make
+gatesim-synth``, in which the three lanes are instances of one module
+(Verification, section Netlist test).
