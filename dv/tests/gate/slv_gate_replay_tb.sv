@@ -131,7 +131,9 @@ module slv_gate_replay_tb;
     int cycle;
 
     handle = open_file("cycles.txt");
-    if ($fscanf(handle, "%d %d", ready_cycle, last_cycle) != 2 || last_cycle < 0 || last_cycle >= MAX_CYCLES) begin
+    if ($fscanf(
+            handle, "%d %d", ready_cycle, last_cycle
+        ) != 2 || last_cycle < 0 || last_cycle >= MAX_CYCLES) begin
       $fatal(1, "replay: bad cycles.txt");
     end
     $fclose(handle);
@@ -139,7 +141,9 @@ module slv_gate_replay_tb;
     handle = open_file("takes.txt");
     read_count_line(handle, "takes.txt", 3 * MAX_CYCLES, entries);
     for (int index = 0; index < entries; index++) begin
-      if ($fscanf(handle, "%d %d", kind, cycle) != 2 || kind < 0 || kind > 2 || cycle < 0 || cycle >= MAX_CYCLES) begin
+      if ($fscanf(
+              handle, "%d %d", kind, cycle
+          ) != 2 || kind < 0 || kind > 2 || cycle < 0 || cycle >= MAX_CYCLES) begin
         $fatal(1, "replay: bad line %0d of takes.txt", index + 2);
       end
       take_expected[kind][cycle] = 1'b1;
@@ -149,8 +153,16 @@ module slv_gate_replay_tb;
     handle = open_file("beats.txt");
     read_count_line(handle, "beats.txt", MAX_BEATS, beat_count);
     for (int index = 0; index < beat_count; index++) begin
-      if ($fscanf(handle, "%d %h %h %h %h %h", beat_cycle[index], beat_keep[index], beat_last[index],
-                  beat_user[index], beat_data[index], beat_mask[index]) != 6) begin
+      if ($fscanf(
+              handle,
+              "%d %h %h %h %h %h",
+              beat_cycle[index],
+              beat_keep[index],
+              beat_last[index],
+              beat_user[index],
+              beat_data[index],
+              beat_mask[index]
+          ) != 6) begin
         $fatal(1, "replay: bad line %0d of beats.txt", index + 2);
       end
     end
@@ -197,16 +209,37 @@ module slv_gate_replay_tb;
     handle = open_file("inputs.txt");
     read_count_line(handle, "inputs.txt", 4 * MAX_CYCLES, input_count);
     for (int index = 0; index < input_count; index++) begin
-      if ($fscanf(handle, "%d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
-                  sample_ps, next_rst_n, next_psel, next_penable, next_pwrite, next_paddr, next_pwdata,
-                  next_pstrb, next_pprot, next_re_tvalid, next_re_tdata, next_re_tlast, next_re_tuser,
-                  next_ch_tvalid, next_ch_tdata, next_ch_tlast, next_ch_tuser, next_llr_tready,
-                  next_slot_strobe, next_symbol_strobe, next_time_count) != 21) begin
+      if ($fscanf(
+              handle,
+              "%d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+              sample_ps,
+              next_rst_n,
+              next_psel,
+              next_penable,
+              next_pwrite,
+              next_paddr,
+              next_pwdata,
+              next_pstrb,
+              next_pprot,
+              next_re_tvalid,
+              next_re_tdata,
+              next_re_tlast,
+              next_re_tuser,
+              next_ch_tvalid,
+              next_ch_tdata,
+              next_ch_tlast,
+              next_ch_tuser,
+              next_llr_tready,
+              next_slot_strobe,
+              next_symbol_strobe,
+              next_time_count
+          ) != 21) begin
         $fatal(1, "replay: bad line %0d of inputs.txt", index + 2);
       end
       now_ps = longint'($realtime * 1000.0);
       if (sample_ps < now_ps) begin
-        $fatal(1, "replay: line %0d of inputs.txt goes back in time (%0d ps, now %0d ps)", index + 2, sample_ps, now_ps);
+        $fatal(1, "replay: line %0d of inputs.txt goes back in time (%0d ps, now %0d ps)",
+               index + 2, sample_ps, now_ps);
       end
       if (sample_ps > now_ps) begin
         #((sample_ps - now_ps) / 1000.0);
@@ -255,16 +288,22 @@ module slv_gate_replay_tb;
     logic [2:0] taken;
 
     offered = {s_apb_psel & s_apb_penable, s_ch_tvalid, s_re_tvalid};
-    taken = {s_apb_pready, s_ch_tready, s_re_tready} & offered;
+    taken   = {s_apb_pready, s_ch_tready, s_re_tready} & offered;
     for (int kind = TAKE_RE; kind <= TAKE_APB; kind++) begin
       if (offered[kind] === 1'b1) begin
         takes_checked++;
         if (taken[kind] !== take_expected[kind][cycle]) begin
-          fail($sformatf("cycle %0d: transfer %0d taken %b, the model was given %b", cycle, kind, taken[kind],
-                         take_expected[kind][cycle]));
+          fail($sformatf(
+               "cycle %0d: transfer %0d taken %b, the model was given %b",
+               cycle,
+               kind,
+               taken[kind],
+               take_expected[kind][cycle]
+               ));
         end
       end else if (take_expected[kind][cycle]) begin
-        fail($sformatf("cycle %0d: transfer %0d not offered where the model was given one", cycle, kind));
+        fail($sformatf(
+             "cycle %0d: transfer %0d not offered where the model was given one", cycle, kind));
       end
     end
 
@@ -277,21 +316,33 @@ module slv_gate_replay_tb;
         fail($sformatf("cycle %0d: beat %0d taken, %0d predicted", cycle, beats_seen, beat_count));
       end else begin
         if (beat_cycle[beats_seen] >= 0 && beat_cycle[beats_seen] != cycle) begin
-          fail($sformatf("beat %0d taken in cycle %0d, predicted in cycle %0d", beats_seen, cycle,
-                         beat_cycle[beats_seen]));
+          fail($sformatf(
+               "beat %0d taken in cycle %0d, predicted in cycle %0d",
+               beats_seen,
+               cycle,
+               beat_cycle[beats_seen]
+               ));
         end
         if (m_llr_tkeep !== beat_keep[beats_seen]) begin
-          fail($sformatf("beat %0d: TKEEP %h, predicted %h", beats_seen, m_llr_tkeep, beat_keep[beats_seen]));
+          fail($sformatf(
+               "beat %0d: TKEEP %h, predicted %h", beats_seen, m_llr_tkeep, beat_keep[beats_seen]));
         end
         if (m_llr_tlast !== beat_last[beats_seen]) begin
-          fail($sformatf("beat %0d: TLAST %b, predicted %b", beats_seen, m_llr_tlast, beat_last[beats_seen]));
+          fail($sformatf(
+               "beat %0d: TLAST %b, predicted %b", beats_seen, m_llr_tlast, beat_last[beats_seen]));
         end
         if (m_llr_tuser !== beat_user[beats_seen]) begin
-          fail($sformatf("beat %0d: TUSER %h, predicted %h", beats_seen, m_llr_tuser, beat_user[beats_seen]));
+          fail($sformatf(
+               "beat %0d: TUSER %h, predicted %h", beats_seen, m_llr_tuser, beat_user[beats_seen]));
         end
         if ((m_llr_tdata & beat_mask[beats_seen]) !== beat_data[beats_seen]) begin
-          fail($sformatf("beat %0d: TDATA %h, predicted %h under mask %h", beats_seen, m_llr_tdata,
-                         beat_data[beats_seen], beat_mask[beats_seen]));
+          fail($sformatf(
+               "beat %0d: TDATA %h, predicted %h under mask %h",
+               beats_seen,
+               m_llr_tdata,
+               beat_data[beats_seen],
+               beat_mask[beats_seen]
+               ));
         end
       end
       beats_seen++;
@@ -299,8 +350,13 @@ module slv_gate_replay_tb;
 
     if (reads_seen < read_count && read_cycle[reads_seen] == cycle) begin
       if (s_apb_prdata !== read_data[reads_seen]) begin
-        fail($sformatf("cycle %0d: counter read %0d gave %h, model %h", cycle, reads_seen, s_apb_prdata,
-                       read_data[reads_seen]));
+        fail($sformatf(
+             "cycle %0d: counter read %0d gave %h, model %h",
+             cycle,
+             reads_seen,
+             s_apb_prdata,
+             read_data[reads_seen]
+             ));
       end
       reads_seen++;
     end
@@ -338,8 +394,9 @@ module slv_gate_replay_tb;
     if (reads_seen != read_count) begin
       fail($sformatf("%0d counter reads checked, %0d recorded", reads_seen, read_count));
     end
-    $display("replay: %0d cycles, %0d input samples, %0d transfers checked, %0d of %0d beats, %0d of %0d counter reads, %0d errors",
-             cycle, input_count, takes_checked, beats_seen, beat_count, reads_seen, read_count, errors);
+    $display(
+        "replay: %0d cycles, %0d input samples, %0d transfers checked, %0d of %0d beats, %0d of %0d counter reads, %0d errors",
+        cycle, input_count, takes_checked, beats_seen, beat_count, reads_seen, read_count, errors);
     if (errors != 0) begin
       $error("replay: %0d errors", errors);
     end
