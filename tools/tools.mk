@@ -30,17 +30,18 @@ PNR_CMD = tools/pnr.sh $(1) $(PNR_DIR)/$(1) $(NUM_CORES) $(SYNTH_MEMORY_BITS) $(
 # team tools that CI needs on the path
 TEAM_TOOLS_CI = gatesyn
 
-# synthesis of slv_top for the netlist simulation, with the modules of
-# GATESIM_KEEP kept and each built once, so that the lanes share one module
+# synthesis of slv_top with the modules of GATESIM_KEEP kept and each built
+# once, so that the lanes share one module: a lighter netlist for make gatesim
 GATESIM_KEEP ?= slv_lane
 GATESIM_SYNTH_DIR ?= $(BUILD)/synth-gatesim
 GATESIM_SYNTH_CMD = gatesyn tools/gatesim_synth.tcl '$(GATESIM_KEEP)' slv_top $(GATESIM_SYNTH_DIR) rtl/slv_top.f \
   syn/constraints.sdc $(NPROC) $(SYNTH_MEMORY_BITS) $(SYNTH_GOAL) $(ASAP7_SLOW_LIBS)
 
-# four-state simulation: the netlist of make gatesim-synth and the RTL, each
-# started from X with the reset check and run through one top-level test, into
-# GATESIM_DIR
+# four-state simulation: the RTL and a netlist, by default that of make synth,
+# each started from X with the reset check and the replayed top-level tests,
+# into GATESIM_DIR
+GATESIM_NETLIST ?= $(SYNTH_DIR)/slv_top.v
 GATESIM_DIR ?= $(BUILD)/gatesim
 GATESIM_THREADS ?= 2
-GATESIM_CMD = tools/gatesim.sh $(GATESIM_SYNTH_DIR)/slv_top.v $(GATESIM_DIR)/netlist $(GATESIM_THREADS) reset replay replay-symbol
+GATESIM_CMD = tools/gatesim.sh $(GATESIM_NETLIST) $(GATESIM_DIR)/netlist $(GATESIM_THREADS) reset replay replay-symbol
 GATESIM_RTL_CMD = tools/gatesim.sh rtl $(GATESIM_DIR)/rtl $(GATESIM_THREADS)
