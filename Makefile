@@ -82,13 +82,13 @@ PNR_DIR ?= $(BUILD)/pnr
 
 .PHONY: pnr gatesim gatesim-synth
 
-# slv_top with the lanes kept as one module, for the netlist simulation
+# slv_top with the lanes kept as one module, a lighter netlist for make gatesim
 gatesim-synth:
 	mkdir -p $(GATESIM_SYNTH_DIR)
 	set -o pipefail; $(GATESIM_SYNTH_CMD) 2>&1 | tee $(GATESIM_SYNTH_DIR)/slv_top.log
 	cat $(GATESIM_SYNTH_DIR)/slv_top.summary
 
-# four-state runs of the RTL and of the netlist of make gatesim-synth, each from X
+# four-state runs of the RTL and of a netlist, by default that of make synth, each from X
 gatesim:
 	$(GATESIM_RTL_CMD)
 	$(GATESIM_CMD)
