@@ -788,35 +788,37 @@ Netlist test
 ------------
 
 ``make gatesim`` simulates the synthesized netlist of ``slv_top`` in four
-states on the ASAP7 cell models, without timing and from X. The netlist comes
-from ``make gatesim-synth``, which synthesizes ``slv_top`` with the settings
-of ``make synth`` but keeps ``slv_lane`` as a module of its own. The lane is
-built once, and the three lanes are instances of that module. Nothing in the
-testbenches or the cell models gives a register an initial value, so every
-register that no reset reaches starts at X. The same steps run on the RTL
-first. The commands and options are given in Tools, section Gate-level
-simulation.
+states on the ASAP7 cell models, without timing and from X. By default it
+takes the flat netlist of ``make synth``. ``make gatesim-synth`` writes a
+lighter netlist, synthesized with the settings of ``make synth`` but with
+``slv_lane`` kept as a module of its own, built once, so that the three lanes
+are instances of one module. It is simulated with ``GATESIM_NETLIST`` set to
+its path. Nothing in the testbenches or the cell models gives a register an
+initial value, so every register that no reset reaches starts at X. The same
+steps run on the RTL first. The commands and options are given in Tools,
+section Gate-level simulation.
 
 The reset check holds ``rst_n`` low for eight cycles with every input idle.
 For 400 cycles from the release, the control outputs (``s_re_tready``,
 ``s_ch_tready``, ``m_llr_tvalid``, TKEEP, TLAST, PREADY, PSLVERR and ``irq``)
-must never be X or Z, TUSER must be known on every beat, the ports must stay closed until the
-fourth rising edge, and the idle design must then hold PREADY high with no
-beat and no interrupt.
+must never be X or Z, TUSER must be known on every beat, the ports must stay
+closed until the fourth rising edge, and the idle design must then hold PREADY
+high with no beat and no interrupt.
 
 The top-level tests reach the design through VPI, under which the simulator
 takes about ten times the memory of the same design under a plain testbench.
-For this netlist that is more than the 24 GB of the machine, so the two tests
-of ``dv/tests/gate/gate_top_tiles.py`` are recorded on the RTL and replayed on
-the netlist by ``dv/tests/gate/slv_gate_replay_tb.sv``. The recording is an
-ordinary run of the test, whose scoreboard checks the RTL against the model.
-It writes every input at time 0, after the power-on reset and at every falling
-edge. Once the scoreboard has passed, it writes the model's predictions: each
-LLR beat with its cycle, TKEEP, TLAST, TUSER and LLR bytes, the cycles of the
-RE, channel and APB transfers that the model was given, and the model's value
-of each of the eight counters with the cycle of its read. The replay applies
-the inputs at their times and checks the following 1 ps before every rising
-edge:
+Scaled from the 17.8 GB that the flat netlist of the former QR engine (2.3
+million cells) took, the present netlist would need about 41 GB, more than the
+24 GB of the machine. The two tests of ``dv/tests/gate/gate_top_tiles.py`` are
+therefore recorded on the RTL and replayed on the netlist by
+``dv/tests/gate/slv_gate_replay_tb.sv``. The recording is an ordinary run of
+the test, whose scoreboard checks the RTL against the model. It writes every
+input at time 0, after the power-on reset and at every falling edge. Once the
+scoreboard has passed, it writes the model's predictions: each LLR beat with
+its cycle, TKEEP, TLAST, TUSER and LLR bytes, the cycles of the RE, channel
+and APB transfers that the model was given, and the model's value of each of
+the eight counters with the cycle of its read. The replay applies the inputs
+at their times and checks the following 1 ps before every rising edge:
 
 - Every offered RE beat, channel beat and APB access completes in exactly the
   cycles that the model was given, so the model's predictions hold for the
@@ -833,38 +835,57 @@ from the model, and the RTL run supplies only the stimulus, whose transfer
 cycles are also the model's input. The sink is always ready in both tests, so
 the replay does not cover a stalled LLR stream.
 
-.. list-table:: Netlist test, netlist of ``make gatesim-synth`` at commit 1f52826, ``make gatesim`` at f597913
+Both netlists were synthesized from the RTL of commit 1f52826. ``make
+gatesim`` was run at commit 979b817 on the netlist of ``make synth`` and at
+f597913 on the netlist of ``make gatesim-synth``. The times are wall times on
+the shared 8-core machine, with two threads for synthesis and simulation. The
+netlist is built by the first step and taken from the build cache by the
+later ones.
+
+.. list-table:: Netlist test
    :header-rows: 1
-   :widths: 26 42 14 18
+   :widths: 30 40 12 18
 
    * - Run
      - Result
      - Wall time
      - Peak memory
+   * - ``make synth NPROC=2``
+     - 5,332,031 cells, 504,408 registers, -95 ps by the layout estimate
+     - 34 min 46 s
+     - 14.9 GB
+   * - reset check
+     - pass, 400 cycles checked
+     - 35 s
+     - 7.9 GB
+   * - ``one_prb_short_symbol`` replayed
+     - pass, 525 cycles, 24 of 24 beats with 384 LLR values, 49 offered
+       transfers, 8 counter reads, 0 errors
+     - 55 s
+     - 8.0 GB
+   * - ``one_allocation_one_symbol`` replayed
+     - pass, 3,798 cycles, 48 of 48 beats with 768 LLR values, 3,353
+       offered transfers, 8 counter reads, 0 errors
+     - 114 s
+     - 9.2 GB
+   * - ``make gatesim`` whole (RTL, then netlist)
+     - pass
+     - 4 min 26 s
+     - 9.2 GB
    * - ``make gatesim-synth NPROC=2``
-     - 5,067,196 cells, 504,446 registers, 1,638,661 cell instances in the lane module
+     - 5,067,196 cells, 504,446 registers
      - 11 min 58 s
      - 4.8 GB
-   * - reset check, netlist
+   * - reset check
      - pass, 400 cycles checked
      - 44 s
      - 5.9 GB
-   * - ``one_prb_short_symbol``, recorded on the RTL
-     - pass, 24 beats and 384 LLR values against the model
-     - 11 s
-     - 0.8 GB
-   * - the same, replayed on the netlist
-     - pass, 525 cycles, 24 of 24 beats with 384 LLR values, 49 offered
-       transfers, 8 counter reads, 0 errors
+   * - ``one_prb_short_symbol`` replayed
+     - pass, the same counts
      - 86 s
      - 6.1 GB
-   * - ``one_allocation_one_symbol``, recorded on the RTL
-     - pass, 48 beats and 768 LLR values against the model
-     - 13 s
-     - 0.8 GB
-   * - the same, replayed on the netlist
-     - pass, 3,798 cycles, 48 of 48 beats with 768 LLR values, 3,353
-       offered transfers, 8 counter reads, 0 errors
+   * - ``one_allocation_one_symbol`` replayed
+     - pass, the same counts
      - 72 s
      - 4.7 GB
    * - ``make gatesim`` whole (RTL, then netlist)
@@ -872,21 +893,20 @@ the replay does not cover a stalled LLR stream.
      - 5 min 2 s
      - 6.1 GB
 
-The times were taken on the shared 8-core machine with two simulation
-threads. The netlist is built by its first step and taken from the build
-cache by the later ones. On the RTL every step passed as well, and the two
-tests also passed through VPI (13 and 17 s). Synthesis with the lanes kept
-does not time the paths across the lane's ports, so its slack is no timing
-figure of the design, and the timing figures remain those of ``make synth``.
+Each recording on the RTL passed against the model in 6 to 13 s and 0.8 GB,
+and on the RTL the replays and the two tests through VPI passed as well. A
+second run of the three netlist steps on the netlist of ``make synth`` took 38,
+72 and 138 s, with a peak of 8.6 GB. The synthesis with the lane kept does not
+time the paths across the lane's ports, so its slack is no timing figure of
+the design.
 
-In a copy of the netlist with the D input of bit 7 of the soft-output unit's
-LLR register tied high in the lane module, the short replay failed with four
-wrong LLR bytes. The same fault on bit 0 was not seen by the test.
+In a copy of the lighter netlist with the D input of bit 7 of the soft-output
+unit's LLR register tied high in the lane module, the short replay failed with
+four wrong LLR bytes. The same fault on bit 0 was not seen by the test.
 
 Before the real-valued QR engine, the short test ran through VPI on the flat
 netlists of ``make synth``: at commit eae4b94 (2,291,693 cells) in 889 s with
-a peak of 17.8 GB, and at 62cef9c in 906 s. The flat netlist of the
-real-valued engine has not been simulated.
+a peak of 17.8 GB, and at 62cef9c in 906 s.
 
 Continuous integration
 ----------------------
