@@ -178,11 +178,11 @@ in the output unit.
      - +245
      - 914
    * - ``slv_top``
-     - 5,241,909
-     - 504,781
-     - 651,391
-     - -61
-     - -1,072
+     - 5,332,031
+     - 504,408
+     - 657,772
+     - -95
+     - -964
      - not run
 
 The ``slv_qr`` and ``slv_top`` rows are of the real-valued QR engine. The
@@ -199,13 +199,15 @@ RTL. On the RTL with one module per follower, before the followers were
 written as loops, the speed build (``make synth SYNTH_TOP=slv_qr
 SYNTH_GOAL=speed``) reached 2,619 ps with 1,181,464 cells, limited by the main
 leader unit's pair cycle in cycle 1 (``route_hit_q`` to ``lead_val_q``, 46
-cells). The ``slv_top`` row was measured with ``make synth NPROC=8`` at commit
-``88a075c``, in 21 min 10 s and 17.6 GB of memory. The ``slv_lane`` row is of
+cells). The ``slv_top`` row was measured with ``make synth NPROC=2`` on the RTL of
+commit ``1f52826``, in 34 min 46 s and 14.9 GB of memory. At commit
+``88a075c``, before the schedule decode of the followers was shared, it had
+5,241,909 cells and -61 ps, in 21 min 10 s and 17.6 GB with ``NPROC=8``. The ``slv_lane`` row is of
 the former complex engine (``slv_qr_sort``, ``slv_qr_order``,
 ``slv_cordic_pair`` and ``slv_cordic_dir``, now removed) and has not been
 measured again.
 
-With three engines ``slv_top`` has 5,241,909 cells, 2.1 times as many as at
+With three engines ``slv_top`` has 5,332,031 cells, 2.1 times as many as at
 commit aba6642, and misses the clock by the layout estimate (see Open timing
 misses). On the RTL with one module per follower it had 5,350,363 cells and
 -102 ps, and 5,419,148 cells and -71 ps once the leader units' copies of the
@@ -288,13 +290,15 @@ Open timing misses
 ------------------
 
 ``slv_top`` with the real-valued QR engine misses 2.713 ns at the slow corner
-by 61 ps by the layout estimate (``make synth``). Its latest path is a step of
-the SINR divider of the statistics unit (``div_den_q`` to ``div_rem_q``, 55
-cells), which closes in the layout of ``slv_stats_form`` at both corners. The
+by 95 ps by the layout estimate (``make synth`` on the RTL of commit
+``1f52826``). Its latest path is a step of the EVM divider of the statistics
+unit (``div_den_q`` to ``div_rem_q``, 53 cells). At commit ``88a075c`` it
+missed by 61 ps on a step of the SINR divider (55 cells), which closes in the
+layout of ``slv_stats_form`` at both corners. The
 leader units' first pair cycle, the latest path of ``slv_qr`` alone at commit
-``88a075c`` (+2 ps), is not the latest path of ``slv_top`` in this build. This
-is the third synthesis of ``slv_top`` with the real-valued engine, after -102
-ps and -71 ps on the RTL with one module per follower, whose latest paths were
+``88a075c`` (+2 ps), is not the latest path of ``slv_top`` in this build. The
+build of ``88a075c`` was the third synthesis of ``slv_top`` with the
+real-valued engine, after -102 ps and -71 ps on the RTL with one module per follower, whose latest paths were
 that pair cycle and the EVM divider. ``slv_top`` has not been built with a
 higher effort or for speed, and the miss is open. No other row of the table of
 size and setup slack misses by the layout estimate. Before the new engine the
@@ -1003,7 +1007,5 @@ them, have only the figures of the layout estimate of
 ``make synth SYNTH_TOP=slv_qr``. The whole engine was left for later because
 the leader unit misses setup at its ports.
 
-The flat netlist of ``slv_top`` with the real-valued engine has not been
-simulated at gate level. The netlist test runs on the netlist of ``make
-gatesim-synth``, in which the three lanes are instances of one module
+The netlist of ``slv_top`` is simulated at gate level without timing only
 (Verification, section Netlist test).
