@@ -294,11 +294,11 @@ by 95 ps by the layout estimate (``make synth`` on the RTL of commit
 ``1f52826``). Its latest path is a step of the EVM divider of the statistics
 unit (``div_den_q`` to ``div_rem_q``, 53 cells). At commit ``88a075c`` it
 missed by 61 ps on a step of the SINR divider (55 cells), which closes in the
-layout of ``slv_stats_form`` at both corners. The
-leader units' first pair cycle, the latest path of ``slv_qr`` alone at commit
-``88a075c`` (+2 ps), is not the latest path of ``slv_top`` in this build. The
-build of ``88a075c`` was the third synthesis of ``slv_top`` with the
-real-valued engine, after -102 ps and -71 ps on the RTL with one module per follower, whose latest paths were
+layout of ``slv_stats_form`` at both corners. The leader units' first pair
+cycle, the latest path of ``slv_qr`` alone at commit ``88a075c`` (+2 ps), is
+not the latest path of ``slv_top`` in either build. The build of ``88a075c``
+was the third synthesis of ``slv_top`` with the real-valued engine, after -102
+ps and -71 ps on the RTL with one module per follower, whose latest paths were
 that pair cycle and the EVM divider. ``slv_top`` has not been built with a
 higher effort or for speed, and the miss is open. No other row of the table of
 size and setup slack misses by the layout estimate. Before the new engine the
