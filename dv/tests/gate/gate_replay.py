@@ -7,8 +7,8 @@ import cocotb
 from cocotb.simtime import get_sim_time
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
-from tb.apb import COUNTERS
 from model import spec_constants as spec
+from tb.apb import COUNTERS
 
 # order of the fields in inputs.txt, read in the same order by the replay testbench
 INPUT_PORTS = (
