@@ -895,13 +895,12 @@ later ones.
 
 The row of ``make gatesim-synth`` is of its command, run before the target
 was added. The target itself wrote the same netlist, byte for byte, in 9 min
-5 s and 5.1 GB. Each recording on the RTL passed against the model in 6 to
-13 s and 0.8 GB,
-and on the RTL the replays and the two tests through VPI passed as well. A
-second run of the three netlist steps on the netlist of ``make synth`` took 38,
-72 and 138 s, with a peak of 8.6 GB. The synthesis with the lane kept does not
-time the paths across the lane's ports, so its slack is no timing figure of
-the design.
+5 s and 5.1 GB. Each recording on the RTL passed against the model in 6 to 13
+s and 0.8 GB, and on the RTL the replays and the two tests through VPI passed
+as well. A second run of the three netlist steps on the netlist of ``make
+synth`` took 38, 72 and 138 s, with a peak of 8.6 GB. The synthesis with the
+lane kept does not time the paths across the lane's ports, so its slack is no
+timing figure of the design.
 
 In a copy of the lighter netlist with the D input of bit 7 of the soft-output
 unit's LLR register tied high in the lane module, the short replay failed with
