@@ -203,7 +203,10 @@ cells). The ``slv_top`` row was measured with ``make synth NPROC=4`` at commit
 ``70c0958``, in 25 min 35 s and 16.8 GB of memory. The ``slv_lane`` row is of
 the former complex engine (``slv_qr_sort``, ``slv_qr_order``,
 ``slv_cordic_pair`` and ``slv_cordic_dir``, now removed) and has not been
-measured again.
+measured again. On the RTL of commit ``1f52826``, before the divider change
+below, the netlist that the netlist test simulates had 5,332,031 cells and
+-95 ps (``make synth NPROC=2``, 34 min 46 s, 14.9 GB), with its latest path on
+a step of the EVM divider.
 
 With three engines ``slv_top`` has 5,185,127 cells, 2.0 times as many as at
 commit aba6642, and meets the clock by the layout estimate with 0.5 ps to
@@ -1093,6 +1096,5 @@ them, have only the figures of the layout estimate of
 ``make synth SYNTH_TOP=slv_qr``. The whole engine was left for later because
 the leader unit misses setup at its ports.
 
-The netlist of ``slv_top`` with the real-valued engine has not been simulated
-at gate level. The netlist build took about 17 GB at 2.5 million cells, and
-at 5,350,363 cells it would need more than the 23 GB of the machine.
+The netlist of ``slv_top`` is simulated at gate level without timing only
+(Verification, section Netlist test).

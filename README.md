@@ -82,7 +82,7 @@ make lint test elab
 `.ci/run` installs the Python packages of `dv/requirements.txt` and ccache and
 runs `make ci`: `lint`, the tests with coverage on (`test-coverage`), `elab`,
 `formal`, `mutants` and the coverage report (`coverage`). `make synth`,
-`make pnr` and `make gatesim` run outside CI.
+`make pnr`, `make gatesim-synth` and `make gatesim` run outside CI.
 
 ## Measured results
 
@@ -105,7 +105,7 @@ runs `make ci`: `lint`, the tests with coverage on (`test-coverage`), `elab`,
 | Proofs of order, exact latency, credit and loss on the dispatcher and output unit | pass, unbounded (k-induction) | pass | `make formal` |
 | Mutants, 42 one-line faults | 38 killed, 2 waived as equivalent in use, 2 proved equivalent | every fault killed, proved equivalent or at most 2 waived | `make mutants` |
 | Layout of 20 units and sub-units (table in `doc/synthesis.rst`) | every net routed, no router DRC violation, each routed netlist equivalent to its RTL, no negative setup or hold slack at WC and BC but for the QR engine's leader unit, which misses setup at WC by 63 ps from input to output | no violation, no negative slack | `make pnr` |
-| Netlist of `slv_top` from X in four states, former complex QR engine | control outputs known from the release, one top-level test of one PRB passes against the model | both | `make gatesim` |
+| Netlist of `slv_top` from X in four states, without timing | control outputs known from the release, and the one-PRB and the full-symbol top-level tests replayed on it match the model, in 4 min 26 s and at most 9.2 GB on the netlist of `make synth` (6.1 GB on the lighter one of `make gatesim-synth`) | both, on the 24 GB machine | `make gatesim` |
 
 The lane and the statistics unit are laid out by the sub-units that hold
 their deepest paths, the QR engine by its leader, front-end and output units,
@@ -121,5 +121,5 @@ measured on the real-valued QR engine (`doc/acceptance.rst`).
 | The QR engine takes 1,045,163 cells per lane against a budget of 650,000, a miss by 61% (`make synth SYNTH_TOP=slv_qr`) | Every coordinate of the rotation arrays is a carry-save follower with two micro-step trees and a compensation tree, so that no carry-propagate add falls in a step's cycles |
 | The QR engine is laid out only by its leader, front-end and output units, and the leader unit misses setup at WC by 63 ps on a path from input to output (`make pnr`) | The follower arrays (about 730,000 cells) and the conversion units have no sub-module small enough for the layout flow here, and the leader unit's failing path runs through the array in the engine, where its ports are not timed at 0.30 of the period. Its paths from register to register close with 208 ps |
 | BER ratio 1.29 at 64-QAM and 22 dB against 1.25 on the ten-times sample of the detection order study with the bit-exact lane model, 1,300 against 1,007 errors (`make order-study`) | The floating-point real SQRD order gives 1.32 at this point and the QR engine's bit-exact model with the floating-point search 1.31, so the loss comes from the order and the K=10 search and not from the lane's arithmetic. The acceptance test's own vectors give 1.00 there |
-| The netlist test was not run with the real-valued QR engine (`make gatesim`) | The netlist of `slv_top` has 5.2 million cells, and at 2.5 million the simulator already took about 18 GB of the machine's 24 GB |
-| The netlist runs only the short top-level test (one PRB, about 500 cycles) | The netlist simulates at about 0.7 cycles per second in about 18 GB, so the full-symbol test (3,800 cycles) runs on the RTL only |
+| The top-level tests run on the netlist only as replays of their recordings on the RTL, which never stall the LLR stream (`make gatesim`) | Through VPI the simulator takes about ten times the memory of a plain testbench, more than the 24 GB of the machine for this netlist |
+| A fault on bit 0 of the soft-output LLR register of the netlist was not caught by the replayed tests (`make gatesim`), while the same fault on bit 7 was | The port keeps 8 of that word's 13 bits after a rounded shift, so a fault on its lowest bit reaches a port byte only through a rounding carry. Whether any vector of the two tests has such a carry was not examined |
