@@ -140,7 +140,7 @@ module slv_kbest_compl (
     for (i = 0; i < SLV_REAL_LEVELS; i = i + 1) begin : g_row
       if (i < COL) begin : g_upd
         assign cp_c_next[i*SLV_KB_C_W+:SLV_KB_C_W] = kb_sub_mul(
-            cp_c[i*SLV_KB_C_W+:SLV_KB_C_W], cp_r_s2[(i*8+COL)*SLV_R_W+:SLV_R_W], cp_sym_s2
+            cp_c[i*SLV_KB_C_W+:SLV_KB_C_W], cp_r_s2[(i*SLV_REAL_LEVELS+COL)*SLV_R_W+:SLV_R_W], cp_sym_s2
         );
       end else begin : g_keep
         assign cp_c_next[i*SLV_KB_C_W+:SLV_KB_C_W] = cp_c[i*SLV_KB_C_W+:SLV_KB_C_W];

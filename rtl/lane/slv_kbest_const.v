@@ -53,9 +53,9 @@ module slv_kbest_const (
     for (i = 0; i < SLV_REAL_LEVELS; i = i + 1) begin : g_row
       for (k = 0; k < SLV_REAL_LEVELS; k = k + 1) begin : g_col
         if (k <= COL && i <= k) begin : g_keep
-          assign kc_in_masked[(i*8+k)*SLV_R_W+:SLV_R_W] = kc_in_r[(i*8+k)*SLV_R_W+:SLV_R_W];
+          assign kc_in_masked[(i*SLV_REAL_LEVELS+k)*SLV_R_W+:SLV_R_W] = kc_in_r[(i*SLV_REAL_LEVELS+k)*SLV_R_W+:SLV_R_W];
         end else begin : g_drop
-          assign kc_in_masked[(i*8+k)*SLV_R_W+:SLV_R_W] = {SLV_R_W{1'b0}};
+          assign kc_in_masked[(i*SLV_REAL_LEVELS+k)*SLV_R_W+:SLV_R_W] = {SLV_R_W{1'b0}};
         end
       end
     end
@@ -85,10 +85,10 @@ module slv_kbest_const (
   wire [SLV_KB_TAB_FLAT_W-1:0] kc_dt_next;
   wire [SLV_KB_TAB_FLAT_W-1:0] kc_rt_next;
 
-  assign kc_diag = kc_r_q[kc_tab_par][(COL*8+COL)*SLV_R_W+:SLV_R_W];
+  assign kc_diag = kc_r_q[kc_tab_par][(COL*SLV_REAL_LEVELS+COL)*SLV_R_W+:SLV_R_W];
   generate
     if (COL > 0) begin : g_upper
-      assign kc_upper = kc_r_q[kc_tab_par][((COL-1)*8+COL)*SLV_R_W+:SLV_R_W];
+      assign kc_upper = kc_r_q[kc_tab_par][((COL-1)*SLV_REAL_LEVELS+COL)*SLV_R_W+:SLV_R_W];
     end else begin : g_no_upper
       assign kc_upper = {SLV_R_W{1'b0}};
     end

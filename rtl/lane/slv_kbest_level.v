@@ -685,11 +685,11 @@ module slv_kbest_level (
     for (i = 0; i < SLV_REAL_LEVELS; i = i + 1) begin : g_row
       if (i < COL) begin : g_upd
         assign lv_upd_c_next[i*SLV_KB_C_W+:SLV_KB_C_W] = kb_sub_mul(
-            lv_sel_c_q[i*SLV_KB_C_W+:SLV_KB_C_W], lv_sel_r[(i*8+COL)*SLV_R_W+:SLV_R_W], lv_sel_sym_q
+            lv_sel_c_q[i*SLV_KB_C_W+:SLV_KB_C_W], lv_sel_r[(i*SLV_REAL_LEVELS+COL)*SLV_R_W+:SLV_R_W], lv_sel_sym_q
         );
         assign lv_dupd_c_next[i*SLV_KB_C_W+:SLV_KB_C_W] = kb_sub_mul(
             lv_dsel_c_q[i*SLV_KB_C_W+:SLV_KB_C_W],
-            lv_dsel_r[(i*8+COL)*SLV_R_W+:SLV_R_W],
+            lv_dsel_r[(i*SLV_REAL_LEVELS+COL)*SLV_R_W+:SLV_R_W],
             lv_dsel_sym_q
         );
       end else begin : g_keep

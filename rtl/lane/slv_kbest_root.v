@@ -256,17 +256,17 @@ module slv_kbest_root (
         always @(posedge clk) begin
           rt_upd_c_q[i*SLV_KB_C_W+:SLV_KB_C_W] <= kb_sub_mul(
               rt_sel_c_q[i*SLV_KB_C_W+:SLV_KB_C_W],
-              rt_sel_r[(i*8+COL)*SLV_R_W+:SLV_R_W],
+              rt_sel_r[(i*SLV_REAL_LEVELS+COL)*SLV_R_W+:SLV_R_W],
               rt_sel_sym_q[0+:SLV_PAM_W]
           );
           rt_upd_c_q[SLV_KB_C_FLAT_W+i*SLV_KB_C_W+:SLV_KB_C_W] <= kb_sub_mul(
               rt_sel_c_q[i*SLV_KB_C_W+:SLV_KB_C_W],
-              rt_sel_r[(i*8+COL)*SLV_R_W+:SLV_R_W],
+              rt_sel_r[(i*SLV_REAL_LEVELS+COL)*SLV_R_W+:SLV_R_W],
               rt_sel_sym_q[SLV_PAM_W+:SLV_PAM_W]
           );
           rt_dupd_c_q[i*SLV_KB_C_W+:SLV_KB_C_W] <= kb_sub_mul(
               rt_sel_c_q[i*SLV_KB_C_W+:SLV_KB_C_W],
-              rt_sel_r[(i*8+COL)*SLV_R_W+:SLV_R_W],
+              rt_sel_r[(i*SLV_REAL_LEVELS+COL)*SLV_R_W+:SLV_R_W],
               rt_dsel_sym_q
           );
         end
