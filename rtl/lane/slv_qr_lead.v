@@ -4,7 +4,6 @@ module slv_qr_lead (
     lead_load,
     lead_load_val,
     lead_pair,
-    lead_pair_idx,
     lead_first,
     lead_resolve,
     lead_step,
@@ -40,7 +39,6 @@ module slv_qr_lead (
   input wire lead_load;
   input wire [ROWS*W-1:0] lead_load_val;
   input wire lead_pair;
-  input wire [SLV_QR_PAIR_IDX_W-1:0] lead_pair_idx;
   input wire lead_first;
   input wire lead_resolve;
   input wire [SLV_QR_STEP_W-1:0] lead_step;
@@ -213,9 +211,10 @@ module slv_qr_lead (
   localparam ENGINES = lead_engines(STEP_FIRST);
 
   reg [ROWS*W-1:0] lead_row_q;
+  reg lead_loaded_q;
+  reg [SLV_QR_PAIRS:1] lead_pair_hit_q;
   wire [SLV_QR_STEP_W-1:0] lead_table_step;
   wire [STEP_CODES-1:0] lead_table_hit;
-  wire [SLV_QR_PAIRS:1] lead_pair_hit;
   wire [ENGINES*ROWS-1:0] lead_flip_part;
   wire [ENGINES*ROWS-1:0] lead_s_part;
   wire [ENGINES*ROWS-1:0] lead_t_part;
@@ -238,11 +237,19 @@ module slv_qr_lead (
   assign lead_table_step = lead_resolve ? lead_step + 1'b1 : lead_step;
   assign lead_table_hit  = {{(STEP_CODES - 1) {1'b0}}, 1'b1} << lead_table_step;
 
-  generate
-    for (pair = 1; pair <= SLV_QR_PAIRS; pair = pair + 1) begin : g_pair_hit
-      assign lead_pair_hit[pair] = lead_pair_idx == pair;
+  // first pair cycle and pair index, counted here from the load
+  // The pair cycles of a step follow its load or resolve back to back. The control's own
+  // flags arrive too late for the pair cycle, so lead_first only gates the flip output.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_loaded_q   <= 1'b0;
+      lead_pair_hit_q <= {SLV_QR_PAIRS{1'b0}};
+    end else begin
+      lead_loaded_q <= lead_load;
+      if (lead_load) lead_pair_hit_q <= {{(SLV_QR_PAIRS - 1) {1'b0}}, 1'b1};
+      else if (lead_pair) lead_pair_hit_q <= {lead_pair_hit_q[SLV_QR_PAIRS-1:1], 1'b0};
     end
-  endgenerate
+  end
 
   // one group per engine and step
   generate
@@ -288,7 +295,7 @@ module slv_qr_lead (
           lead_size4_q <= |(SIZE4_STEPS & lead_table_hit);
         end
       end
-      assign lead_own_flip = lead_first & lead_neg[0];
+      assign lead_own_flip = lead_loaded_q & lead_neg[0];
 
       for (member = 0; member < SIZE; member = member + 1) begin : g_member
         if (member < 2) begin : g_always
@@ -329,7 +336,7 @@ module slv_qr_lead (
           end
         end
 
-        assign lead_cur[member*W+:W] = lead_first ? route : lead_val_q[member*W+:W];
+        assign lead_cur[member*W+:W] = lead_loaded_q ? route : lead_val_q[member*W+:W];
         assign lead_neg[member] = lead_cur[member*W+W-1];
       end
 
@@ -354,9 +361,9 @@ module slv_qr_lead (
             // twice the low part against 2^shift tells whether the negated value rounds up
             assign low_twice = extended & ~({(W + 1) {1'b1}} << (SHIFT + 1));
             assign shifted_value = value >>> SHIFT;
-            assign shift_option[(pair-1)*W+:W] = shifted_value & {W{lead_pair_hit[pair]}};
-            assign round_option[pair-1] = extended[SHIFT] & lead_pair_hit[pair];
-            assign flip_round_option[pair-1] = (low_twice <= ({{W{1'b0}}, 1'b1} << SHIFT)) & lead_pair_hit[pair];
+            assign shift_option[(pair-1)*W+:W] = shifted_value & {W{lead_pair_hit_q[pair]}};
+            assign round_option[pair-1] = extended[SHIFT] & lead_pair_hit_q[pair];
+            assign flip_round_option[pair-1] = (low_twice <= ({{W{1'b0}}, 1'b1} << SHIFT)) & lead_pair_hit_q[pair];
           end
 
           always @* begin
@@ -496,9 +503,9 @@ module slv_qr_lead (
             assign sum_shifted = pair_sum >>> SHIFT;
             // carry out of the low bits with the half added: 0, 1 or 2
             assign low = (pair_sum[LOW_W-1:0] & LOW_MASK) + (pair_carry[LOW_W-1:0] & LOW_MASK) + HALF;
-            assign sum_option[(pair-1)*W+:W] = sum_shifted[W-1:0] & {W{lead_pair_hit[pair]}};
-            assign carry_option[(pair-1)*W+:W] = (pair_carry >> SHIFT) & {W{lead_pair_hit[pair]}};
-            assign k_option[(pair-1)*2+:2] = low[SHIFT+:2] & {2{lead_pair_hit[pair]}};
+            assign sum_option[(pair-1)*W+:W] = sum_shifted[W-1:0] & {W{lead_pair_hit_q[pair]}};
+            assign carry_option[(pair-1)*W+:W] = (pair_carry >> SHIFT) & {W{lead_pair_hit_q[pair]}};
+            assign k_option[(pair-1)*2+:2] = low[SHIFT+:2] & {2{lead_pair_hit_q[pair]}};
           end
 
           always @* begin

@@ -119,7 +119,6 @@ def drive(dut, load=None, pair=0, first=0, resolve=0, step=0):
     dut.lead_load.value = int(load is not None)
     dut.lead_load_val.value = pack(load) if load is not None else 0
     dut.lead_pair.value = int(pair > 0)
-    dut.lead_pair_idx.value = pair
     dut.lead_first.value = first
     dut.lead_resolve.value = resolve
     dut.lead_step.value = step
