@@ -29,6 +29,7 @@ lane/slv_lane_quality.v
 lane/slv_ped_sort.v
 lane/slv_qr.v
 lane/slv_qr_carry.v
+lane/slv_qr_col.v
 lane/slv_qr_cols.v
 lane/slv_qr_conv.v
 lane/slv_qr_front.v

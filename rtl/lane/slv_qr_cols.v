@@ -26,26 +26,10 @@ module slv_qr_cols (
 
   localparam COLS = SLV_QR_COLS;
   localparam HCOLS = SLV_QR_HCOLS;
-  localparam CELLS = ROWS * COLS;
   localparam PAIR_W = SLV_QR_PAIR_W;
-  localparam SUM_W = SLV_QR_SUM_W;
-  localparam CARRY_W = SLV_QR_CARRY_W;
-  localparam TERM_CARRY_W = SLV_QR_TERM_CARRY_W;
-  localparam PROD_W = SLV_QR_PROD_W;
-  localparam GAIN_FRAC = SLV_QR_GAIN_FRAC;
-  localparam STATE_W = CELLS * PAIR_W;
+  localparam STATE_W = ROWS * COLS * PAIR_W;
   localparam FIRST_COUNT = SLV_QR_PAIRS + 1;
   localparam SECOND_COUNT = SLV_QR_PAIRS;
-
-  // direction bits: own row, partners 0 to 2
-  localparam DIR_OWN = 0;
-  localparam DIR_PART0 = 1;
-  localparam DIR_PART1 = 2;
-  localparam DIR_PART2 = 3;
-
-  // terms of a row: own value, own e and b terms, then partners 0 to 2
-  localparam TERMS = 6;
-  localparam OWN_TERMS = 3;
 
   input wire clk;
   input wire rst_n;
@@ -89,52 +73,8 @@ module slv_qr_cols (
   wire [4*ROWS-1:0] cols_first_dirs;
   wire [4*ROWS-1:0] cols_second_dirs;
 
-  // followers, row by row
-  reg [PAIR_W-1:0] cols_pair_q[0:CELLS-1];
-  reg [SUM_W-1:0] cols_first_a_sum[0:CELLS-1];
-  reg [TERM_CARRY_W-1:0] cols_first_a_carry[0:CELLS-1];
-  reg [SUM_W-1:0] cols_first_b_sum[0:CELLS-1];
-  reg [TERM_CARRY_W-1:0] cols_first_b_carry[0:CELLS-1];
-  reg [SUM_W-1:0] cols_first_e_sum[0:CELLS-1];
-  reg [TERM_CARRY_W-1:0] cols_first_e_carry[0:CELLS-1];
-  reg [PAIR_W-1:0] cols_mid[0:CELLS-1];
-  reg [SLV_QR_LOW_W:0] cols_mid_low[0:CELLS-1];
-  reg [SUM_W-1:0] cols_second_a_sum[0:CELLS-1];
-  reg [TERM_CARRY_W-1:0] cols_second_a_carry[0:CELLS-1];
-  reg [SUM_W-1:0] cols_second_b_sum[0:CELLS-1];
-  reg [TERM_CARRY_W-1:0] cols_second_b_carry[0:CELLS-1];
-  reg [PAIR_W-1:0] cols_pair_next[0:CELLS-1];
-  wire [CELLS-1:0] cols_zero;
-
-  genvar site;
   genvar row;
   genvar col;
-
-  // terms a row takes part with, by its role and group size
-  function [TERMS-1:0] cols_enable;
-    input leader;
-    input [SLV_QR_SC_SIZE_W-1:0] size;
-    begin
-      cols_enable = {size[1], size != 2'd0, 1'b1, leader && size != 2'd0, size == 2'd0 || size[1], 1'b1};
-    end
-  endfunction
-
-  // signs of the terms of a row by its role and directions
-  function [TERMS-1:0] cols_negate;
-    input leader;
-    input [SLV_QR_SC_SIZE_W-1:0] size;
-    input [3:0] dir;
-    begin
-      cols_negate = {
-        leader ? dir[DIR_PART2] : dir[DIR_OWN] ~^ dir[DIR_PART2],
-        leader ? dir[DIR_PART1] : dir[DIR_OWN] ~^ dir[DIR_PART1],
-        leader ? dir[DIR_PART0] : !dir[DIR_OWN],
-        1'b1,
-        size == 2'd0 || leader,
-        1'b0
-      };
-    end
-  endfunction
 
   // group table of the coming step, registered at the load and at every resolve
   assign cols_table_step = cols_load ? cols_step : cols_step + 1'b1;
@@ -204,238 +144,59 @@ module slv_qr_cols (
       assign cols_flip_own[row] = cols_first && leader && cols_flip[row];
       assign cols_flip_part[row] = cols_first && !leader && |(part0 & cols_flip);
       assign cols_first_dirs[4*row+:4] = {
-        |(part2 & cols_first_dir),
-        |(part1 & cols_first_dir),
-        |(part0 & cols_first_dir),
-        cols_first_dir[row]
+        |(part2 & cols_first_dir), |(part1 & cols_first_dir), |(part0 & cols_first_dir), cols_first_dir[row]
       };
-      assign cols_second_dirs[4*row+:4] = {
-        |(part2 & cols_t), |(part1 & cols_t), |(part0 & cols_t), cols_t[row]
-      };
+      assign cols_second_dirs[4*row+:4] = {|(part2 & cols_t), |(part1 & cols_t), |(part0 & cols_t), cols_t[row]};
     end
   endgenerate
 
-  // followers as loops, so that the simulator holds one copy of the follower
-
-  // terms of the first micro-step that partners read
-  always @* begin : b_first_terms
-    integer follower;
-    reg [PAIR_W-1:0] pair;
-    reg [SLV_QR_LOW_W:0] low;
-    for (follower = 0; follower < CELLS; follower = follower + 1) begin
-      pair = cols_pair_q[follower];
-      low  = slv_qr_low_sum(pair);
-      cols_first_a_sum[follower]   = slv_qr_term_sum(pair, cols_first_select, SLV_QR_FIRST_SHIFTS, SLV_QR_TERM_A);
-      cols_first_a_carry[follower] = slv_qr_term_carry(pair, low, cols_first_select, SLV_QR_FIRST_SHIFTS,
-                                                       SLV_QR_TERM_A);
-      cols_first_b_sum[follower]   = slv_qr_term_sum(pair, cols_first_select, SLV_QR_FIRST_SHIFTS, SLV_QR_TERM_B);
-      cols_first_b_carry[follower] = slv_qr_term_carry(pair, low, cols_first_select, SLV_QR_FIRST_SHIFTS,
-                                                       SLV_QR_TERM_B);
-      cols_first_e_sum[follower]   = slv_qr_term_sum(pair, cols_first_select, SLV_QR_FIRST_SHIFTS, SLV_QR_TERM_E);
-      cols_first_e_carry[follower] = slv_qr_term_carry(pair, low, cols_first_select, SLV_QR_FIRST_SHIFTS,
-                                                       SLV_QR_TERM_E);
-    end
-  end
-
-  // first micro-step, and the terms of the second that partners read
-  always @* begin : b_first_step
-    integer follower;
-    // only the low bits index the arrays
-    /* verilator lint_off UNUSEDSIGNAL */
-    integer partner;
-    /* verilator lint_on UNUSEDSIGNAL */
-    reg [SUM_W-1:0] part_sum;
-    reg [TERM_CARRY_W-1:0] part_carry;
-    integer row_index;
-    integer col_index;
-    integer source;
-    reg leader;
-    reg [SLV_QR_SC_SIZE_W-1:0] size;
-    reg [3:0] dir;
-    reg [TERMS-1:0] enable;
-    reg [TERMS-1:0] negate;
-    reg [TERMS-1:0] flip;
-    reg [TERMS*SUM_W-1:0] sums;
-    reg [TERMS*TERM_CARRY_W-1:0] carries;
-    reg [2*TERMS*PROD_W-1:0] rows;
-    reg [3:0] round;
-    reg [2*PROD_W-1:0] tree;
-    reg [SLV_QR_LOW_W:0] low;
-    reg [PAIR_W-1:0] mid;
-    integer operand;
-    for (follower = 0; follower < CELLS; follower = follower + 1) begin
-      row_index = follower / COLS;
-      col_index = follower % COLS;
-      leader = cols_leader_q[row_index];
-      size   = cols_size_q[row_index*SLV_QR_SC_SIZE_W+:SLV_QR_SC_SIZE_W];
-      dir    = cols_first_dirs[4*row_index+:4];
-      enable = cols_enable(leader, size);
-      negate = cols_negate(leader, size, dir);
-      flip = {2'b00, cols_flip_part[row_index], {OWN_TERMS{cols_flip_own[row_index]}}};
-
-      // own value, own e and b terms, then the a term of partner 0 and the a term of the
-      // leader's other partners or the b term of the others
-      sums = {(TERMS * SUM_W) {1'b0}};
-      carries = {(TERMS * TERM_CARRY_W) {1'b0}};
-      sums[0+:3*SUM_W] = {cols_first_b_sum[follower], cols_first_e_sum[follower], cols_pair_q[follower][0+:SUM_W]};
-      carries[0+:3*TERM_CARRY_W] = {
-        cols_first_b_carry[follower], cols_first_e_carry[follower], 3'b000, cols_pair_q[follower][SUM_W+:CARRY_W]
-      };
-      for (source = 0; source < ROWS; source = source + 1) begin
-        partner = source * COLS + col_index;
-        part_sum = leader ? cols_first_a_sum[partner] : cols_first_b_sum[partner];
-        part_carry = leader ? cols_first_a_carry[partner] : cols_first_b_carry[partner];
-        sums[3*SUM_W+:3*SUM_W] = sums[3*SUM_W+:3*SUM_W] | {
-          {SUM_W{cols_part2_q[row_index*ROWS+source]}} & part_sum,
-          {SUM_W{cols_part1_q[row_index*ROWS+source]}} & part_sum,
-          {SUM_W{cols_part0_q[row_index*ROWS+source]}} & cols_first_a_sum[partner]
-        };
-        carries[3*TERM_CARRY_W+:3*TERM_CARRY_W] = carries[3*TERM_CARRY_W+:3*TERM_CARRY_W] | {
-          {TERM_CARRY_W{cols_part2_q[row_index*ROWS+source]}} & part_carry,
-          {TERM_CARRY_W{cols_part1_q[row_index*ROWS+source]}} & part_carry,
-          {TERM_CARRY_W{cols_part0_q[row_index*ROWS+source]}} & cols_first_a_carry[partner]
-        };
-      end
-
-      round = 4'd0;
-      for (operand = 0; operand < TERMS; operand = operand + 1) begin
-        rows[2*operand*PROD_W+:PROD_W] = slv_qr_row_sum(sums[operand*SUM_W+:SUM_W], enable[operand],
-                                                        negate[operand] ^ flip[operand]);
-        rows[(2*operand+1)*PROD_W+:PROD_W] = slv_qr_row_carry(carries[operand*TERM_CARRY_W+:TERM_CARRY_W],
-                                                              enable[operand], negate[operand] ^ flip[operand]);
-        round = round + {2'b00, slv_qr_row_round(carries[operand*TERM_CARRY_W+:TERM_CARRY_W], enable[operand],
-                                                 negate[operand], flip[operand])};
-      end
-
-      // the rounding carries come from the low adds and join last
-      tree = slv_qr_tree12(rows);
-      tree = slv_qr_csa(tree[0+:PROD_W], tree[PROD_W+:PROD_W], {{(PROD_W - 4) {1'b0}}, round});
-      mid = slv_qr_normalized(tree);
-      low = slv_qr_low_sum(mid);
-      cols_mid[follower]            = mid;
-      cols_mid_low[follower]        = low;
-      cols_second_a_sum[follower]   = slv_qr_term_sum(mid, cols_second_slots, SLV_QR_SECOND_SHIFTS, SLV_QR_TERM_A);
-      cols_second_a_carry[follower] = slv_qr_term_carry(mid, low, cols_second_slots, SLV_QR_SECOND_SHIFTS,
-                                                        SLV_QR_TERM_A);
-      cols_second_b_sum[follower]   = slv_qr_term_sum(mid, cols_second_slots, SLV_QR_SECOND_SHIFTS, SLV_QR_TERM_B);
-      cols_second_b_carry[follower] = slv_qr_term_carry(mid, low, cols_second_slots, SLV_QR_SECOND_SHIFTS,
-                                                        SLV_QR_TERM_B);
-    end
-  end
-
-  // second micro-step, the resolve and the next state
-  always @* begin : b_second_step
-    integer follower;
-    // only the low bits index the arrays
-    /* verilator lint_off UNUSEDSIGNAL */
-    integer partner;
-    /* verilator lint_on UNUSEDSIGNAL */
-    reg [SUM_W-1:0] part_sum;
-    reg [TERM_CARRY_W-1:0] part_carry;
-    integer row_index;
-    integer col_index;
-    integer source;
-    integer operand;
-    reg leader;
-    reg [SLV_QR_SC_SIZE_W-1:0] size;
-    reg [3:0] dir;
-    reg [TERMS-1:0] enable;
-    reg [TERMS-1:0] negate;
-    reg [TERMS*SUM_W-1:0] sums;
-    reg [TERMS*TERM_CARRY_W-1:0] carries;
-    reg [2*TERMS*PROD_W-1:0] rows;
-    reg [3:0] round;
-    reg [2*PROD_W-1:0] tree;
-    reg [2*PROD_W-1:0] gain;
-    reg [GAIN_FRAC:0] floor;
-    reg [PAIR_W-1:0] mid;
-    reg [PAIR_W-1:0] second;
-    reg [PAIR_W-1:0] resolved;
-    for (follower = 0; follower < CELLS; follower = follower + 1) begin
-      row_index = follower / COLS;
-      col_index = follower % COLS;
-      leader = cols_leader_q[row_index];
-      size   = cols_size_q[row_index*SLV_QR_SC_SIZE_W+:SLV_QR_SC_SIZE_W];
-      enable = cols_enable(leader, size);
-      dir    = cols_second_dirs[4*row_index+:4];
-      negate = cols_negate(leader, size, dir);
-
-      sums = {(TERMS * SUM_W) {1'b0}};
-      carries = {(TERMS * TERM_CARRY_W) {1'b0}};
-      mid = cols_mid[follower];
-      sums[0+:3*SUM_W] = {
-        cols_second_b_sum[follower],
-        slv_qr_term_sum(mid, cols_second_slots, SLV_QR_SECOND_SHIFTS, SLV_QR_TERM_E),
-        mid[0+:SUM_W]
-      };
-      carries[0+:3*TERM_CARRY_W] = {
-        cols_second_b_carry[follower],
-        slv_qr_term_carry(mid, cols_mid_low[follower], cols_second_slots, SLV_QR_SECOND_SHIFTS, SLV_QR_TERM_E),
-        3'b000,
-        mid[SUM_W+:CARRY_W]
-      };
-      for (source = 0; source < ROWS; source = source + 1) begin
-        partner = source * COLS + col_index;
-        part_sum = leader ? cols_second_a_sum[partner] : cols_second_b_sum[partner];
-        part_carry = leader ? cols_second_a_carry[partner] : cols_second_b_carry[partner];
-        sums[3*SUM_W+:3*SUM_W] = sums[3*SUM_W+:3*SUM_W] | {
-          {SUM_W{cols_part2_q[row_index*ROWS+source]}} & part_sum,
-          {SUM_W{cols_part1_q[row_index*ROWS+source]}} & part_sum,
-          {SUM_W{cols_part0_q[row_index*ROWS+source]}} & cols_second_a_sum[partner]
-        };
-        carries[3*TERM_CARRY_W+:3*TERM_CARRY_W] = carries[3*TERM_CARRY_W+:3*TERM_CARRY_W] | {
-          {TERM_CARRY_W{cols_part2_q[row_index*ROWS+source]}} & part_carry,
-          {TERM_CARRY_W{cols_part1_q[row_index*ROWS+source]}} & part_carry,
-          {TERM_CARRY_W{cols_part0_q[row_index*ROWS+source]}} & cols_second_a_carry[partner]
-        };
-      end
-
-      round = 4'd0;
-      for (operand = 0; operand < TERMS; operand = operand + 1) begin
-        rows[2*operand*PROD_W+:PROD_W] = slv_qr_row_sum(sums[operand*SUM_W+:SUM_W], enable[operand], negate[operand]);
-        rows[(2*operand+1)*PROD_W+:PROD_W] = slv_qr_row_carry(carries[operand*TERM_CARRY_W+:TERM_CARRY_W],
-                                                              enable[operand], negate[operand]);
-        round = round + {2'b00, slv_qr_row_round(carries[operand*TERM_CARRY_W+:TERM_CARRY_W], enable[operand],
-                                                 negate[operand], 1'b0)};
-      end
-
-      // The second directions arrive late in the cycle, so they only set the sign of the partner
-      // rows, which join the own rows in the last levels.
-      tree = slv_qr_tree6(rows[0+:2*OWN_TERMS*PROD_W]);
-      tree = slv_qr_tree8({rows[2*OWN_TERMS*PROD_W+:2*(TERMS-OWN_TERMS)*PROD_W], tree});
-      tree = slv_qr_csa(tree[0+:PROD_W], tree[PROD_W+:PROD_W], {{(PROD_W - 4) {1'b0}}, round});
-      second = slv_qr_normalized(tree);
-
-      // compensation of the resolve cycle, floor taken as the carry out of the low fraction
-      gain = slv_qr_gain_product(size, {{(PROD_W - SUM_W) {mid[SUM_W-1]}}, mid[0+:SUM_W]},
-                                 {{(PROD_W - CARRY_W) {1'b0}}, mid[SUM_W+:CARRY_W]});
-      floor = {1'b0, gain[0+:GAIN_FRAC]} + {1'b0, gain[PROD_W+:GAIN_FRAC]};
-      tree = slv_qr_csa({{GAIN_FRAC{1'b0}}, gain[GAIN_FRAC+:SUM_W]}, {{GAIN_FRAC{1'b0}}, gain[PROD_W+GAIN_FRAC+:SUM_W]},
-                        {{(PROD_W - 1) {1'b0}}, floor[GAIN_FRAC]});
-      resolved = cols_zero[follower] ? {PAIR_W{1'b0}} : slv_qr_normalized(tree);
-
-      cols_pair_next[follower] = cols_load ? cols_load_state[follower*PAIR_W+:PAIR_W] :
-          !cols_update[row_index] ? cols_pair_q[follower] : cols_resolve ? resolved : second;
-    end
-  end
-
-  always @(posedge clk) begin : b_state
-    integer follower;
-    for (follower = 0; follower < CELLS; follower = follower + 1) begin
-      cols_pair_q[follower] <= cols_pair_next[follower];
-    end
-  end
-
+  // followers, one column at a time
   generate
-    for (site = 0; site < CELLS; site = site + 1) begin : g_follower
-      if (site % COLS < HCOLS) begin : g_lead
-        assign cols_zero[site] = !cols_leader_q[site/COLS] && cols_lead_col[(site/COLS)*HCOLS+site%COLS];
-      end else begin : g_vector
-        assign cols_zero[site] = 1'b0;
+    for (col = 0; col < COLS; col = col + 1) begin : g_col
+      wire [ROWS*PAIR_W-1:0] load_state;
+      wire [ROWS*PAIR_W-1:0] state;
+      wire [ROWS*PAIR_W-1:0] next;
+      wire [ROWS-1:0] zero;
+
+      for (row = 0; row < ROWS; row = row + 1) begin : g_row
+        localparam SITE = row * COLS + col;
+
+        // a follower in its row's leader column is cleared by the resolve
+        if (col < HCOLS) begin : g_lead
+          assign zero[row] = !cols_leader_q[row] && cols_lead_col[row*HCOLS+col];
+        end else begin : g_vector
+          assign zero[row] = 1'b0;
+        end
+
+        assign load_state[row*PAIR_W+:PAIR_W]  = cols_load_state[SITE*PAIR_W+:PAIR_W];
+        assign cols_state[SITE*PAIR_W+:PAIR_W] = state[row*PAIR_W+:PAIR_W];
+        assign cols_next[SITE*PAIR_W+:PAIR_W]  = next[row*PAIR_W+:PAIR_W];
       end
 
-      assign cols_state[site*PAIR_W+:PAIR_W] = cols_pair_q[site];
-      assign cols_next[site*PAIR_W+:PAIR_W]  = cols_pair_next[site];
+      slv_qr_col #(
+          .ROWS    (ROWS),
+          .NEXT_OUT(1)
+      ) u_col (
+          .clk             (clk),
+          .col_load        (cols_load),
+          .col_load_state  (load_state),
+          .col_first_select(cols_first_select),
+          .col_second_slots(cols_second_slots),
+          .col_resolve     (cols_resolve),
+          .col_update      (cols_update),
+          .col_leader      (cols_leader_q),
+          .col_size        (cols_size_q),
+          .col_part0       (cols_part0_q),
+          .col_part1       (cols_part1_q),
+          .col_part2       (cols_part2_q),
+          .col_first_dirs  (cols_first_dirs),
+          .col_second_dirs (cols_second_dirs),
+          .col_flip_own    (cols_flip_own),
+          .col_flip_part   (cols_flip_part),
+          .col_zero        (zero),
+          .col_state       (state),
+          .col_next        (next)
+      );
     end
   endgenerate
 
