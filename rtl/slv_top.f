@@ -32,6 +32,7 @@ lane/slv_qr_carry.v
 lane/slv_qr_col.v
 lane/slv_qr_cols.v
 lane/slv_qr_conv.v
+lane/slv_qr_conv_row.v
 lane/slv_qr_front.v
 lane/slv_qr_front_dot.v
 lane/slv_qr_front_pick.v

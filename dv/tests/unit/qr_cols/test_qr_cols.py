@@ -32,7 +32,7 @@ REFERENCE_BLOCKS = 300
 PLAN_GAINS = {2: 48334, 3: 37270, 4: 29659}
 
 RTL = slv_runner.RTL
-SOURCES = [RTL / "lane" / "slv_qr_cols.v"]
+SOURCES = [RTL / "lane" / name for name in ("slv_qr_cols.v", "slv_qr_col.v")]
 CONFIGS = {"main": (8, 0), "tail": (3, 5)}
 
 

@@ -27,8 +27,8 @@ SPECIAL_STATES = 20
 CONVERGED_STATES = 100
 
 RTL = slv_runner.RTL
-SOURCES = [RTL / "lane" / name for name in ("slv_qr_conv.v", "slv_qr_sign.v", "slv_qr_terms.v", "slv_qr_carry.v",
-                                             "slv_qr_gain.v", "slv_qr_tree.v")]
+SOURCES = [RTL / "lane" / name for name in ("slv_qr_conv.v", "slv_qr_conv_row.v", "slv_qr_sign.v", "slv_qr_terms.v",
+                                             "slv_qr_carry.v", "slv_qr_gain.v", "slv_qr_tree.v")]
 CONFIGS = {"main": (8, 0), "tail": (3, 5)}
 
 
