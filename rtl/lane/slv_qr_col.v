@@ -23,10 +23,10 @@ module slv_qr_col (
   `include "slv_qr.vh"
   `include "slv_qr_arith.vh"
 
-  // The defaults are those that make pnr lays out, a column of the tail array without the
+  // The defaults are those that make pnr lays out, a column of the main array without the
   // next-state output. The arrays export it, because the main array hands its last rows to
   // the tail array in that form.
-  parameter ROWS = SLV_QR_TAIL_ROWS;
+  parameter ROWS = SLV_QR_ROWS;
   parameter NEXT_OUT = 0;
 
   localparam PAIR_W = SLV_QR_PAIR_W;
