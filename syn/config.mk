@@ -31,9 +31,9 @@ export SYNTH_HIERARCHICAL = 1
 # every second track of their die edge holds
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# slv_qr_out has 7,606 port bits, which need a longer die edge than a core at
-# 45 % gives even with pins on every track
-ifeq ($(DESIGN_NAME),slv_qr_out)
+# slv_qr_out and slv_qr_conv_row have 7,606 and 4,066 port bits, which need a
+# longer die edge than a core at 45 % gives even with pins on every track
+ifneq ($(filter $(DESIGN_NAME),slv_qr_out slv_qr_conv_row),)
 export CORE_UTILIZATION = 28
 endif
 
