@@ -34,9 +34,17 @@ set path_groups [list \
   register_to_output [list -from [all_registers -clock_pins] -to [all_outputs]] \
   input_to_output [list -from $data_inputs -to [all_outputs]]]
 
+# A unit without registers has no register pins to select, which
+# find_timing_paths refuses, so its register groups are written as none.
+set has_registers [expr {[llength [all_registers]] > 0}]
+
 set report [open [file join $::env(REPORTS_DIR) 6_path_groups.rpt] w]
 foreach corner $::env(CORNERS) {
   foreach {name selection} $path_groups {
+    if {!$has_registers && $name ne "input_to_output"} {
+      puts $report [format "corner %s %s none" $corner $name]
+      continue
+    }
     set ends [find_timing_paths {*}$selection -path_delay max -corner $corner -group_path_count 1]
     if {[llength $ends] == 0} {
       puts $report [format "corner %s %s none" $corner $name]
