@@ -77,6 +77,14 @@ cp "$results/6_final.v" "$eq_dir/in/net.v"
 cp -r "$out_dir/synth/stages" "$eq_dir/in/st"
 
 lib_list=$(printf "'%s', " "${libs[@]}")
+
+# a unit without a clock port is proved with no clock, because eqcheck
+# refuses a clock that is not an input of the reference
+clock_list="['clk']"
+if ! sed -n "/^module $unit(/,/);/p" "$eq_dir/in/ref.v" | grep -qw clk; then
+  clock_list="[]"
+fi
+
 cat > "$eq_dir/job.yaml" <<EOF
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -87,7 +95,7 @@ liberty_files: [${lib_list%, }]
 mode: replace
 golden_x: free
 coarse_cells: true
-clock: ['clk']
+clock: $clock_list
 hints: ['in/st']
 threads: $cores
 budget_wall_s: 3600
