@@ -23,10 +23,11 @@ module slv_qr_col (
   `include "slv_qr.vh"
   `include "slv_qr_arith.vh"
 
-  // The defaults are those that make pnr lays out, a column of the main array without the
-  // next-state output. The arrays export it, because the main array hands its last rows to
-  // the tail array in that form.
+  // The defaults are those that make pnr lays out, one column of the main array without the
+  // next-state output. The arrays take all their columns and export the next state, because
+  // the main array hands its last rows to the tail array in that form.
   parameter ROWS = SLV_QR_ROWS;
+  parameter COLS = 1;
   parameter NEXT_OUT = 0;
 
   localparam PAIR_W = SLV_QR_PAIR_W;
@@ -35,7 +36,8 @@ module slv_qr_col (
   localparam TERM_CARRY_W = SLV_QR_TERM_CARRY_W;
   localparam PROD_W = SLV_QR_PROD_W;
   localparam GAIN_FRAC = SLV_QR_GAIN_FRAC;
-  localparam STATE_W = ROWS * PAIR_W;
+  localparam CELLS = ROWS * COLS;
+  localparam STATE_W = CELLS * PAIR_W;
   localparam FIRST_COUNT = SLV_QR_PAIRS + 1;
 
   // direction bits: own row, partners 0 to 2
@@ -64,27 +66,27 @@ module slv_qr_col (
   input wire [4*ROWS-1:0] col_second_dirs;
   input wire [ROWS-1:0] col_flip_own;
   input wire [ROWS-1:0] col_flip_part;
-  input wire [ROWS-1:0] col_zero;
+  input wire [CELLS-1:0] col_zero;
   output wire [STATE_W-1:0] col_state;
   output wire [STATE_W-1:0] col_next;
 
-  // followers, one per row
-  reg [PAIR_W-1:0] col_pair_q[0:ROWS-1];
-  reg [SUM_W-1:0] col_first_a_sum[0:ROWS-1];
-  reg [TERM_CARRY_W-1:0] col_first_a_carry[0:ROWS-1];
-  reg [SUM_W-1:0] col_first_b_sum[0:ROWS-1];
-  reg [TERM_CARRY_W-1:0] col_first_b_carry[0:ROWS-1];
-  reg [SUM_W-1:0] col_first_e_sum[0:ROWS-1];
-  reg [TERM_CARRY_W-1:0] col_first_e_carry[0:ROWS-1];
-  reg [PAIR_W-1:0] col_mid[0:ROWS-1];
-  reg [SLV_QR_LOW_W:0] col_mid_low[0:ROWS-1];
-  reg [SUM_W-1:0] col_second_a_sum[0:ROWS-1];
-  reg [TERM_CARRY_W-1:0] col_second_a_carry[0:ROWS-1];
-  reg [SUM_W-1:0] col_second_b_sum[0:ROWS-1];
-  reg [TERM_CARRY_W-1:0] col_second_b_carry[0:ROWS-1];
-  reg [PAIR_W-1:0] col_pair_next[0:ROWS-1];
+  // followers, row by row
+  reg [PAIR_W-1:0] col_pair_q[0:CELLS-1];
+  reg [SUM_W-1:0] col_first_a_sum[0:CELLS-1];
+  reg [TERM_CARRY_W-1:0] col_first_a_carry[0:CELLS-1];
+  reg [SUM_W-1:0] col_first_b_sum[0:CELLS-1];
+  reg [TERM_CARRY_W-1:0] col_first_b_carry[0:CELLS-1];
+  reg [SUM_W-1:0] col_first_e_sum[0:CELLS-1];
+  reg [TERM_CARRY_W-1:0] col_first_e_carry[0:CELLS-1];
+  reg [PAIR_W-1:0] col_mid[0:CELLS-1];
+  reg [SLV_QR_LOW_W:0] col_mid_low[0:CELLS-1];
+  reg [SUM_W-1:0] col_second_a_sum[0:CELLS-1];
+  reg [TERM_CARRY_W-1:0] col_second_a_carry[0:CELLS-1];
+  reg [SUM_W-1:0] col_second_b_sum[0:CELLS-1];
+  reg [TERM_CARRY_W-1:0] col_second_b_carry[0:CELLS-1];
+  reg [PAIR_W-1:0] col_pair_next[0:CELLS-1];
 
-  genvar row;
+  genvar site;
 
   // terms a row takes part with, by its role and group size
   function [TERMS-1:0] col_enable;
@@ -119,7 +121,7 @@ module slv_qr_col (
     integer follower;
     reg [PAIR_W-1:0] pair;
     reg [SLV_QR_LOW_W:0] low;
-    for (follower = 0; follower < ROWS; follower = follower + 1) begin
+    for (follower = 0; follower < CELLS; follower = follower + 1) begin
       pair = col_pair_q[follower];
       low = slv_qr_low_sum(pair);
       col_first_a_sum[follower] = slv_qr_term_sum(pair, col_first_select, SLV_QR_FIRST_SHIFTS, SLV_QR_TERM_A);
@@ -134,9 +136,15 @@ module slv_qr_col (
   // first micro-step, and the terms of the second that partners read
   always @* begin : b_first_step
     integer follower;
-    integer source;
+    // only the low bits index the arrays
+    /* verilator lint_off UNUSEDSIGNAL */
+    integer partner;
+    /* verilator lint_on UNUSEDSIGNAL */
     reg [SUM_W-1:0] part_sum;
     reg [TERM_CARRY_W-1:0] part_carry;
+    integer row_index;
+    integer col_index;
+    integer source;
     reg leader;
     reg [SLV_QR_SC_SIZE_W-1:0] size;
     reg [3:0] dir;
@@ -151,13 +159,15 @@ module slv_qr_col (
     reg [SLV_QR_LOW_W:0] low;
     reg [PAIR_W-1:0] mid;
     integer operand;
-    for (follower = 0; follower < ROWS; follower = follower + 1) begin
-      leader = col_leader[follower];
-      size = col_size[follower*SLV_QR_SC_SIZE_W+:SLV_QR_SC_SIZE_W];
-      dir = col_first_dirs[4*follower+:4];
+    for (follower = 0; follower < CELLS; follower = follower + 1) begin
+      row_index = follower / COLS;
+      col_index = follower % COLS;
+      leader = col_leader[row_index];
+      size = col_size[row_index*SLV_QR_SC_SIZE_W+:SLV_QR_SC_SIZE_W];
+      dir = col_first_dirs[4*row_index+:4];
       enable = col_enable(leader, size);
       negate = col_negate(leader, size, dir);
-      flip = {2'b00, col_flip_part[follower], {OWN_TERMS{col_flip_own[follower]}}};
+      flip = {2'b00, col_flip_part[row_index], {OWN_TERMS{col_flip_own[row_index]}}};
 
       // own value, own e and b terms, then the a term of partner 0 and the a term of the
       // leader's other partners or the b term of the others
@@ -168,17 +178,18 @@ module slv_qr_col (
         col_first_b_carry[follower], col_first_e_carry[follower], 3'b000, col_pair_q[follower][SUM_W+:CARRY_W]
       };
       for (source = 0; source < ROWS; source = source + 1) begin
-        part_sum = leader ? col_first_a_sum[source] : col_first_b_sum[source];
-        part_carry = leader ? col_first_a_carry[source] : col_first_b_carry[source];
+        partner = source * COLS + col_index;
+        part_sum = leader ? col_first_a_sum[partner] : col_first_b_sum[partner];
+        part_carry = leader ? col_first_a_carry[partner] : col_first_b_carry[partner];
         sums[3*SUM_W+:3*SUM_W] = sums[3*SUM_W+:3*SUM_W] | {
-          {SUM_W{col_part2[follower*ROWS+source]}} & part_sum,
-          {SUM_W{col_part1[follower*ROWS+source]}} & part_sum,
-          {SUM_W{col_part0[follower*ROWS+source]}} & col_first_a_sum[source]
+          {SUM_W{col_part2[row_index*ROWS+source]}} & part_sum,
+          {SUM_W{col_part1[row_index*ROWS+source]}} & part_sum,
+          {SUM_W{col_part0[row_index*ROWS+source]}} & col_first_a_sum[partner]
         };
         carries[3*TERM_CARRY_W+:3*TERM_CARRY_W] = carries[3*TERM_CARRY_W+:3*TERM_CARRY_W] | {
-          {TERM_CARRY_W{col_part2[follower*ROWS+source]}} & part_carry,
-          {TERM_CARRY_W{col_part1[follower*ROWS+source]}} & part_carry,
-          {TERM_CARRY_W{col_part0[follower*ROWS+source]}} & col_first_a_carry[source]
+          {TERM_CARRY_W{col_part2[row_index*ROWS+source]}} & part_carry,
+          {TERM_CARRY_W{col_part1[row_index*ROWS+source]}} & part_carry,
+          {TERM_CARRY_W{col_part0[row_index*ROWS+source]}} & col_first_a_carry[partner]
         };
       end
 
@@ -209,10 +220,16 @@ module slv_qr_col (
   // second micro-step, the resolve and the next state
   always @* begin : b_second_step
     integer follower;
-    integer source;
-    integer operand;
+    // only the low bits index the arrays
+    /* verilator lint_off UNUSEDSIGNAL */
+    integer partner;
+    /* verilator lint_on UNUSEDSIGNAL */
     reg [SUM_W-1:0] part_sum;
     reg [TERM_CARRY_W-1:0] part_carry;
+    integer row_index;
+    integer col_index;
+    integer source;
+    integer operand;
     reg leader;
     reg [SLV_QR_SC_SIZE_W-1:0] size;
     reg [3:0] dir;
@@ -228,11 +245,13 @@ module slv_qr_col (
     reg [PAIR_W-1:0] mid;
     reg [PAIR_W-1:0] second;
     reg [PAIR_W-1:0] resolved;
-    for (follower = 0; follower < ROWS; follower = follower + 1) begin
-      leader = col_leader[follower];
-      size = col_size[follower*SLV_QR_SC_SIZE_W+:SLV_QR_SC_SIZE_W];
+    for (follower = 0; follower < CELLS; follower = follower + 1) begin
+      row_index = follower / COLS;
+      col_index = follower % COLS;
+      leader = col_leader[row_index];
+      size = col_size[row_index*SLV_QR_SC_SIZE_W+:SLV_QR_SC_SIZE_W];
       enable = col_enable(leader, size);
-      dir = col_second_dirs[4*follower+:4];
+      dir = col_second_dirs[4*row_index+:4];
       negate = col_negate(leader, size, dir);
 
       sums = {(TERMS * SUM_W) {1'b0}};
@@ -250,17 +269,18 @@ module slv_qr_col (
         mid[SUM_W+:CARRY_W]
       };
       for (source = 0; source < ROWS; source = source + 1) begin
-        part_sum = leader ? col_second_a_sum[source] : col_second_b_sum[source];
-        part_carry = leader ? col_second_a_carry[source] : col_second_b_carry[source];
+        partner = source * COLS + col_index;
+        part_sum = leader ? col_second_a_sum[partner] : col_second_b_sum[partner];
+        part_carry = leader ? col_second_a_carry[partner] : col_second_b_carry[partner];
         sums[3*SUM_W+:3*SUM_W] = sums[3*SUM_W+:3*SUM_W] | {
-          {SUM_W{col_part2[follower*ROWS+source]}} & part_sum,
-          {SUM_W{col_part1[follower*ROWS+source]}} & part_sum,
-          {SUM_W{col_part0[follower*ROWS+source]}} & col_second_a_sum[source]
+          {SUM_W{col_part2[row_index*ROWS+source]}} & part_sum,
+          {SUM_W{col_part1[row_index*ROWS+source]}} & part_sum,
+          {SUM_W{col_part0[row_index*ROWS+source]}} & col_second_a_sum[partner]
         };
         carries[3*TERM_CARRY_W+:3*TERM_CARRY_W] = carries[3*TERM_CARRY_W+:3*TERM_CARRY_W] | {
-          {TERM_CARRY_W{col_part2[follower*ROWS+source]}} & part_carry,
-          {TERM_CARRY_W{col_part1[follower*ROWS+source]}} & part_carry,
-          {TERM_CARRY_W{col_part0[follower*ROWS+source]}} & col_second_a_carry[source]
+          {TERM_CARRY_W{col_part2[row_index*ROWS+source]}} & part_carry,
+          {TERM_CARRY_W{col_part1[row_index*ROWS+source]}} & part_carry,
+          {TERM_CARRY_W{col_part0[row_index*ROWS+source]}} & col_second_a_carry[partner]
         };
       end
 
@@ -298,25 +318,25 @@ module slv_qr_col (
       resolved = col_zero[follower] ? {PAIR_W{1'b0}} : slv_qr_normalized(tree);
 
       col_pair_next[follower] = col_load ? col_load_state[follower*PAIR_W+:PAIR_W] :
-          !col_update[follower] ? col_pair_q[follower] : col_resolve ? resolved : second;
+          !col_update[row_index] ? col_pair_q[follower] : col_resolve ? resolved : second;
     end
   end
 
   always @(posedge clk) begin : b_state
     integer follower;
-    for (follower = 0; follower < ROWS; follower = follower + 1) begin
+    for (follower = 0; follower < CELLS; follower = follower + 1) begin
       col_pair_q[follower] <= col_pair_next[follower];
     end
   end
 
   generate
-    for (row = 0; row < ROWS; row = row + 1) begin : g_row
-      assign col_state[row*PAIR_W+:PAIR_W] = col_pair_q[row];
+    for (site = 0; site < CELLS; site = site + 1) begin : g_follower
+      assign col_state[site*PAIR_W+:PAIR_W] = col_pair_q[site];
 
       if (NEXT_OUT != 0) begin : g_next
-        assign col_next[row*PAIR_W+:PAIR_W] = col_pair_next[row];
+        assign col_next[site*PAIR_W+:PAIR_W] = col_pair_next[site];
       end else begin : g_no_next
-        assign col_next[row*PAIR_W+:PAIR_W] = {PAIR_W{1'b0}};
+        assign col_next[site*PAIR_W+:PAIR_W] = {PAIR_W{1'b0}};
       end
     end
   endgenerate

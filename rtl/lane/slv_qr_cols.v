@@ -72,9 +72,11 @@ module slv_qr_cols (
   wire [ROWS-1:0] cols_flip_part;
   wire [4*ROWS-1:0] cols_first_dirs;
   wire [4*ROWS-1:0] cols_second_dirs;
+  wire [ROWS*COLS-1:0] cols_zero;
 
   genvar row;
   genvar col;
+  genvar site;
 
   // group table of the coming step, registered at the load and at every resolve
   assign cols_table_step = cols_load ? cols_step : cols_step + 1'b1;
@@ -150,54 +152,42 @@ module slv_qr_cols (
     end
   endgenerate
 
-  // followers, one column at a time
+  // a follower in its row's leader column is cleared by the resolve
   generate
-    for (col = 0; col < COLS; col = col + 1) begin : g_col
-      wire [ROWS*PAIR_W-1:0] load_state;
-      wire [ROWS*PAIR_W-1:0] state;
-      wire [ROWS*PAIR_W-1:0] next;
-      wire [ROWS-1:0] zero;
-
-      for (row = 0; row < ROWS; row = row + 1) begin : g_row
-        localparam SITE = row * COLS + col;
-
-        // a follower in its row's leader column is cleared by the resolve
-        if (col < HCOLS) begin : g_lead
-          assign zero[row] = !cols_leader_q[row] && cols_lead_col[row*HCOLS+col];
-        end else begin : g_vector
-          assign zero[row] = 1'b0;
-        end
-
-        assign load_state[row*PAIR_W+:PAIR_W]  = cols_load_state[SITE*PAIR_W+:PAIR_W];
-        assign cols_state[SITE*PAIR_W+:PAIR_W] = state[row*PAIR_W+:PAIR_W];
-        assign cols_next[SITE*PAIR_W+:PAIR_W]  = next[row*PAIR_W+:PAIR_W];
+    for (site = 0; site < ROWS * COLS; site = site + 1) begin : g_follower
+      if (site % COLS < HCOLS) begin : g_lead
+        assign cols_zero[site] = !cols_leader_q[site/COLS] && cols_lead_col[(site/COLS)*HCOLS+site%COLS];
+      end else begin : g_vector
+        assign cols_zero[site] = 1'b0;
       end
-
-      slv_qr_col #(
-          .ROWS    (ROWS),
-          .NEXT_OUT(1)
-      ) u_col (
-          .clk             (clk),
-          .col_load        (cols_load),
-          .col_load_state  (load_state),
-          .col_first_select(cols_first_select),
-          .col_second_slots(cols_second_slots),
-          .col_resolve     (cols_resolve),
-          .col_update      (cols_update),
-          .col_leader      (cols_leader_q),
-          .col_size        (cols_size_q),
-          .col_part0       (cols_part0_q),
-          .col_part1       (cols_part1_q),
-          .col_part2       (cols_part2_q),
-          .col_first_dirs  (cols_first_dirs),
-          .col_second_dirs (cols_second_dirs),
-          .col_flip_own    (cols_flip_own),
-          .col_flip_part   (cols_flip_part),
-          .col_zero        (zero),
-          .col_state       (state),
-          .col_next        (next)
-      );
     end
   endgenerate
+
+  // followers of every column
+  slv_qr_col #(
+      .ROWS    (ROWS),
+      .COLS    (COLS),
+      .NEXT_OUT(1)
+  ) u_followers (
+      .clk             (clk),
+      .col_load        (cols_load),
+      .col_load_state  (cols_load_state),
+      .col_first_select(cols_first_select),
+      .col_second_slots(cols_second_slots),
+      .col_resolve     (cols_resolve),
+      .col_update      (cols_update),
+      .col_leader      (cols_leader_q),
+      .col_size        (cols_size_q),
+      .col_part0       (cols_part0_q),
+      .col_part1       (cols_part1_q),
+      .col_part2       (cols_part2_q),
+      .col_first_dirs  (cols_first_dirs),
+      .col_second_dirs (cols_second_dirs),
+      .col_flip_own    (cols_flip_own),
+      .col_flip_part   (cols_flip_part),
+      .col_zero        (cols_zero),
+      .col_state       (cols_state),
+      .col_next        (cols_next)
+  );
 
 endmodule
