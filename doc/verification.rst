@@ -596,7 +596,7 @@ lines still match the table.
      - ``qr_main_busy_q`` reset to 1
      - killed
    * - 41
-     - ``slv_qr.v:327``
+     - ``slv_qr.v:326``
      - ``qr_tail_phase_q`` reset to all ones
      - proved equivalent
    * - 42
@@ -604,15 +604,15 @@ lines still match the table.
      - the carry row of a disabled operand all ones
      - killed
    * - 43
-     - ``slv_qr_cols.v:182``
+     - ``slv_qr_cols.v:124``
      - ``cols_first_select`` on an unequal index
      - killed
    * - 44
-     - ``slv_qr_conv.v:111``
+     - ``slv_qr_conv.v:104``
      - ``conv_zero_q`` reset to all ones
      - proved equivalent
    * - 45
-     - ``slv_qr_lead.v:209``
+     - ``slv_qr_lead.v:207``
      - ``round_carry`` added to 2 instead of subtracted in the round term of
        a negated pair
      - killed

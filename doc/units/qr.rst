@@ -55,9 +55,12 @@ Structure
      - one-hot pivot, the smallest open value with ties to the lower index
    * - ``slv_qr_cols``
      - ``u_main_cols`` (8 rows), ``u_tail_cols`` (rows 5 to 7)
-     - follower array of 12 columns, one follower per coordinate (96 in the
-       main array and 36 in the tail), table fields and directions of every
-       row registered at the step start
+     - follower array of 12 columns, table fields and directions of every
+       row registered at the step start, shift selects and row control
+   * - ``slv_qr_col``
+     - ``u_followers`` in each array
+     - the followers of all 12 columns, one per coordinate (96 in the main
+       array and 36 in the tail), one column by default
    * - ``slv_qr_lead``
      - ``u_main_lead``, ``u_tail_lead``
      - exact leader-column entries of every row, directions s, t, the flip of
@@ -66,6 +69,10 @@ Structure
      - ``u_main_conv``, ``u_tail_conv``
      - exact leader-column entries for the next step, and the sign of row 7
        after step 8
+   * - ``slv_qr_conv_row``
+     - one per row in the conversion units
+     - column select, correction micro-step, compensation and add of one
+       row, with the other rows counted from its own
    * - ``slv_qr_out``
      - ``u_out``
      - codes of rows 0 to 4, output stage of rows 5 to 7, column permutation
@@ -446,13 +453,18 @@ term crosses from one column to another. A term travels as two words, the
 shifted S and a carry word that holds the shifted C, the rounding carry k and
 the half bit.
 
-The followers of an array are written as loops over arrays indexed by the
-follower, with the arithmetic in functions, rather than as a module per
-follower. Synthesis unrolls the loops into one circuit per follower, and the
-simulator keeps one copy of the follower's code, where 132 module instances
-gave 75 MB of generated C++ for the main array alone and a simulation too slow
-for the top-level tests. The leader flag and group size are registered once
-per row and drive every follower of the row.
+The followers of an array are held by one ``slv_qr_col``, written as loops
+over arrays indexed by the follower, with the arithmetic in functions,
+rather than as a module per follower. Synthesis unrolls the loops into one
+circuit per follower, and the simulator keeps one copy of the follower's
+code per array, where 132 module instances gave 75 MB of generated C++ for
+the main array alone and a simulation too slow for the top-level tests. An
+instance per column did the same, with 24 copies. ``slv_qr_col`` holds
+``COLS`` columns, one by default, which is the size that the layout takes,
+and both arrays set it to 12. It exports its next state only when
+``NEXT_OUT`` is set, which both arrays do, because the main array hands rows
+5 to 7 to the tail array in that form. The leader flag and group size are
+registered once per row in ``slv_qr_cols`` and drive every column.
 
 In a pair cycle a follower applies the two micro-steps as two compressor
 trees in series, each followed by the normalization. The first tree takes
@@ -506,7 +518,10 @@ in the main unit, one in the tail). The member routing and group size of
 each engine are decoded from the schedule when the step's entries are loaded
 and registered. In cycle 1 each engine takes its members' entries from the
 row registers by a one-hot select, and after that from the engine's
-registers. The directions return to the rows through a one-hot select. In a
+registers. The unit marks the first pair cycle and counts the pair cycles
+itself from the load, because they follow the load or resolve back to back,
+and the control's first-cycle flag only gates the flip output. The
+directions return to the rows through a one-hot select. In a
 pair cycle it applies the first micro-step to the entries as a tree, whose
 pair is normalized, and a 30-bit add, whose sign bits are t. From the
 normalized pairs it forms the second micro-step for each of the 2^(n-1)
@@ -533,7 +548,9 @@ followers' registered pairs of this column in the row and in the row's
 step-k group partners, forms the correction micro-step as a tree of the six
 terms with the rounding carries joined in a last 3:2 level, multiplies the
 result by G_n in ``slv_qr_gain`` and adds the product pair with one 48-bit
-carry network (``slv_qr_carry``). For a row that is idle in step k only the
+carry network (``slv_qr_carry``). Each row is one ``slv_qr_conv_row``, which
+reads the rows counted from its own, so one module serves every row of an
+array. For a row that is idle in step k only the
 add of its pair is needed, and a row outside the groups of step k+1 gives
 0. In the schedule a row's step-(k+1) leader column
 always differs from the column that step k clears in that row, and the
@@ -775,9 +792,9 @@ the constraints of the whole design, gives these figures on the present RTL:
      - ``make synth SYNTH_TOP=slv_qr``
 
 The cell count is given in Area. The engine has not been placed and routed
-whole. Its leader unit, front end and output unit were laid out alone at both
-corners (Synthesis chapter), and the follower arrays and conversion units
-were not. No build for speed has been run on this RTL, so its margin after
+whole. Its leader unit, a follower column, front end and output unit were
+laid out alone and pass at both corners, and the conversion of one row was
+laid out and misses setup at WC (Synthesis chapter). No build for speed has been run on this RTL, so its margin after
 layout is not known. The Synthesis chapter explains the two slack figures.
 
 The paths were designed against the estimates below, which use these figures
@@ -1844,9 +1861,11 @@ Known limitations
   against a budget of 650,000, a miss by 61%.
 - The timing is known from synthesis, +59 ps by the layout estimate and
   -588 ps before repair. The engine has not been placed and routed whole.
-  Of its sub-units only the leader unit, the front end and the output unit
-  were laid out, and the leader unit misses setup at WC by 63 ps on a path
-  from input to output (Synthesis chapter).
+  The leader unit, a follower column of the main array, the front end and
+  the output unit pass in their layouts. The conversion of one row
+  (``slv_qr_conv_row``) misses setup at WC by 966 ps from input to output,
+  because it runs in one cycle from the follower registers to those of the
+  leader unit and gets 0.40 of the period alone (Synthesis chapter).
 - With the bit-exact model of this engine and the lane's floating-point
   search, the ten-times sample of the detection order study gives a BER
   ratio of 1.31 at 64-QAM and 22 dB against the 1.25 of the soft-accuracy
