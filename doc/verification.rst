@@ -608,7 +608,7 @@ lines still match the table.
      - ``cols_first_select`` on an unequal index
      - killed
    * - 44
-     - ``slv_qr_conv.v:104``
+     - ``slv_qr_conv.v:107``
      - ``conv_zero_q`` reset to all ones
      - proved equivalent
    * - 45

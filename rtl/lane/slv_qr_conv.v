@@ -25,7 +25,10 @@ module slv_qr_conv (
   input wire clk;
   input wire rst_n;
   input wire [SLV_QR_STEP_W-1:0] conv_step;
+  // only the channel columns are read
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [STATE_W-1:0] conv_state;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [ROWS-1:0] conv_corr;
   input wire [SLV_PERM_W-1:0] conv_perm;
   output wire [ROWS*WORK_W-1:0] conv_lead;
