@@ -143,11 +143,11 @@ in the output unit.
      - +82
      - 1,493
    * - ``slv_qr``
-     - 1,045,163
-     - 15,988
-     - 104,484
-     - +59
-     - -588
+     - 1,075,063
+     - 16,044
+     - 107,291
+     - +49
+     - -928
      - not run
    * - ``slv_kbest``
      - 469,677
@@ -187,12 +187,21 @@ in the output unit.
 
 The ``slv_qr`` and ``slv_top`` rows are of the real-valued QR engine. The
 ``slv_qr`` row was measured with ``make synth SYNTH_TOP=slv_qr NPROC=2`` at
-commit ``a3e9cae``, in which the followers of both arrays are loops over
-arrays indexed by the follower, with their arithmetic in the functions of
-``rtl/include/slv_qr_arith.vh``. Its latest path by the layout estimate (+59
-ps) runs from the control register ``qr_main_pair_q`` through the main array
-into a follower of the tail array (41 cells). The engine misses the budget of
-650,000 cells per lane by 61 %. At commit ``88a075c``, which kept a copy of
+commit ``10a08ae``, in which the followers of each array are loops over
+arrays indexed by the follower in one ``slv_qr_col``, each row of the
+conversion units is a ``slv_qr_conv_row``, and the leader units count their
+own pair cycles. Its latest path by the layout estimate (+49 ps) runs from
+the control register ``qr_main_pair_q`` through the main array into a
+follower of the tail array (41 cells). The engine misses the budget of
+650,000 cells per lane by 65 %. The RTL of commit ``1f52826``, before these
+changes, gave 1,087,680 cells and +33 ps in a run on the same day, with its
+latest path from ``qr_main_idx_q`` into the main leader unit, which now
+counts its own pair cycles. Alone, the follower array has 731,068 cells on
+both, the conversion unit 47,228 against 47,140 and the leader unit 52,425
+against 61,538 (``tools/logs/synth.txt``). At commit ``a3e9cae`` the engine had
+1,045,163 cells, +59 ps on the path from ``qr_main_pair_q`` and -588 ps before
+repair.
+At commit ``88a075c``, which kept a copy of
 the group role per follower, it had 1,096,181 cells and +2 ps, on the first
 pair cycle of the main leader unit. It has not been built for speed on this
 RTL. On the RTL with one module per follower, before the followers were
@@ -311,14 +320,17 @@ former complex engine the rotation step was the latest path of ``slv_qr`` and
 ``slv_lane``, and the figures of ``slv_lane`` in the tables above still show
 it (``qr_ctrl_q`` to ``qr_im_q``).
 
-The layout of the leader unit ``slv_qr_lead`` misses setup at WC by 63 ps,
-so ``make pnr`` fails on it. The path runs from an input to an output and has
-no register in the sub-unit. In the engine it runs from
-``qr_main_lead_first_q`` through t into the second micro-step of the
-followers. The layout times it with 0.30 of the period at each port, which
-the engine does not impose. The leader unit's paths from register to
-register close with 208 ps (see Units above 40,000 cells). The whole path
-has no layout figure.
+The leader unit ``slv_qr_lead`` took its first-cycle flag and its pair index
+from the control of ``slv_qr``, and its layout missed setup at WC by 63 ps on
+the path from ``lead_first`` through the first micro-step to ``lead_t``, with
+0.30 of the period at each port. The pair cycles of a step follow its load or
+resolve back to back, so the unit now registers the load and shifts a one-hot
+pair index itself (commit ``0ce16c9``), and ``lead_first`` only gates the flip
+output. Its layout then closes at both corners (see Units above 40,000
+cells).
+
+The conversion of one row, ``slv_qr_conv_row``, misses setup at WC by 966 ps
+in its layout, so ``make pnr`` fails on it (see Units above 40,000 cells).
 
 Findings
 --------
@@ -442,10 +454,12 @@ the limit, so it is laid out whole.
      - lane select and energy sums ahead of the register-file macros, the
        SINR and EVM dividers, the host read path
    * - ``slv_qr``
-     - 1,045,163
-     - ``slv_qr_lead``, ``slv_qr_front``, ``slv_qr_out``
-     - the leader pair cycle, the dot products and row update of the front
-       end, the conversion of the finished rows to the output
+     - 1,075,063
+     - ``slv_qr_lead``, ``slv_qr_col``, ``slv_qr_front``, ``slv_qr_out``,
+       ``slv_qr_conv_row``
+     - the leader pair cycle, the follower pair cycle, the dot products and
+       row update of the front end, the conversion of the finished rows to
+       the output, and in part the conversion of the resolve cycle
 
 The root holds a first-child stage (``slv_kbest_pe2`` with
 ``slv_kbest_residual``) for the widest column and the residual update of all
@@ -461,23 +475,33 @@ for one quotient bit), and the page holds the host read multiplexer, which
 is the latest path of ``slv_stats`` from port to port. Together the three
 hold all of ``slv_stats`` but its set control and per-set counts.
 
-The followers of the QR engine have no module of their own. Each follower
-array ``slv_qr_cols`` holds its followers as loops over arrays (96 in the main
-array and 36 in the tail array), so no layout figure covers a follower's pair
-cycle. A former module for one follower closed that cycle from register to
-register with 181 ps at WC, in a layout made on RTL that was never committed,
-and this figure cannot be reproduced from the repository. The main array is
-too large to be laid out in their place. On the RTL with one module per
-follower it had 726,310 cells by ``make synth SYNTH_TOP=slv_qr_cols``, and
-alone it missed the clock by 1,522 ps by the layout estimate, from its control
-input ``cols_pair`` to its next-state output ``cols_next``. The leader unit
-``slv_qr_lead`` and the front end ``slv_qr_front``, with 60,240 and 63,529
-cells for layout, are over the limit and are laid out whole, as
-``slv_kbest_level`` was, because each holds one of the engine's deepest paths
-and no smaller module contains it. The output unit ``slv_qr_out`` (20,351
-cells) has 7,606 port bits, more than the die edge of a core at 45 % holds
-with a pin on every track, so ``syn/config.mk`` sets its ``CORE_UTILIZATION``
-to 28 %.
+Each follower array ``slv_qr_cols`` keeps the group table and the row
+control, and holds its followers in one ``slv_qr_col``, in which they are
+loops over arrays. A follower's group partners are in its own column, so one
+column holds the whole follower pair cycle, and ``slv_qr_col`` is laid out at
+that reduced size. Its defaults are one column of the main array (``COLS``
+1), with eight followers and partner selects over eight rows, and without
+the next-state output. The arrays set 12 columns and turn that output on
+(``NEXT_OUT``), because the main array hands rows 5 to 7 to the tail array as
+its next state. A main-array column has 75,261 cells for layout. A column of
+the tail array (three followers, 19,829 cells) was laid out as well, at
+commit ``5a5fb81``, when an instance per column held the same logic with the
+tail array's shape as its default.
+
+Each conversion unit ``slv_qr_conv`` keeps its group table registers and the
+member and zero gating, and forms every row in one ``slv_qr_conv_row``. The
+row module reads the rows counted from its own row, so one module serves
+every row of an array. It has 7,352 cells for layout and no register, and
+its 4,066 port bits need the utilization of the output unit.
+
+The leader unit ``slv_qr_lead``, the follower column ``slv_qr_col`` and the
+front end ``slv_qr_front``, with 54,471, 75,261 and 63,529 cells for layout,
+are over the limit and are laid out whole, as ``slv_kbest_level`` was,
+because each holds one of the engine's deepest paths and no smaller module
+contains it. The output unit ``slv_qr_out`` (20,351 cells) has 7,606 port
+bits, more than the die edge of a core at 45 % holds with a pin on every
+track, so ``syn/config.mk`` sets its ``CORE_UTILIZATION`` to 28 %, and that of
+``slv_qr_conv_row`` as well.
 
 The ports of a sub-unit get the delays of ``syn/constraints.sdc`` like those
 of any unit, 0.30 of the period on each side. Most ports of the leader unit
@@ -497,10 +521,15 @@ paths from register to register whole.
      - Register to output
      - Input to output
    * - ``slv_qr_lead``
-     - +208
-     - -41
-     - +175
-     - -63
+     - +159
+     - +805
+     - +183
+     - +298
+   * - ``slv_qr_col``
+     - +95
+     - +52
+     - +1,158
+     - none
    * - ``slv_qr_front``
      - +348
      - +205
@@ -511,6 +540,11 @@ paths from register to register whole.
      - +274
      - +1,464
      - none
+   * - ``slv_qr_conv_row``
+     - none
+     - none
+     - none
+     - -966
 
 .. list-table:: Paths held by the QR engine's sub-units
    :header-rows: 1
@@ -520,10 +554,17 @@ paths from register to register whole.
      - Held in part
    * - ``slv_qr_lead``
      - the leader pair cycle, with the routing of the loaded rows in cycle 1
-       (``route_hit_q`` to ``lead_val_q``)
+       (``route_hit_q`` and ``lead_loaded_q`` to ``lead_val_q``)
      - t, s and the flips from its registers up to the partner selects of
-       the array, and the paths that start at ``lead_first``, which marks
-       the first pair cycle
+       the array
+   * - ``slv_qr_col``
+     - the follower pair cycle of a main-array column, from ``col_pair_q``
+       through both micro-steps, the partner selects of the column and the
+       compensation of the resolve cycle back to ``col_pair_q``
+     - the row control of ``slv_qr_cols`` (shift selects, table fields,
+       directions and flips), which the column takes at its ports, and the
+       next state that the main array hands to the tail array, which the
+       laid-out column does not export
    * - ``slv_qr_front``
      - the dot products and the row update (``front_dot_q`` to
        ``front_e_q``), and the input stage from ``qr_in_valid`` to
@@ -533,13 +574,22 @@ paths from register to register whole.
      - the conversion of the tail array's rows to ``qr_out_r`` and
        ``qr_out_z``, whose input is the registers of the tail array
      - none
+   * - ``slv_qr_conv_row``
+     - none
+     - the conversion of one row in the resolve cycle, from the followers'
+       pairs to the value for the leader unit's row register, with 0.40 of
+       the period from input to output
 
 The leader pair cycle, which the delay estimates of the Sorted QR engine
 chapter put at 2,950 ps and at 3,130 ps in cycle 1, closes in the layout of
-``slv_qr_lead`` with 208 ps of setup slack at WC.
+``slv_qr_lead`` with 159 ps of setup slack at WC. The follower pair cycle
+closes in the layout of ``slv_qr_col`` with 95 ps from register to register
+and 52 ps from the shift selects, which the column takes at 0.30 of the
+period. In the engine the selects are decoded in ``slv_qr_cols`` from the
+control registers of ``slv_qr``.
 
-Four paths of the QR engine and two of the lane are not held by any laid-out
-sub-unit, because no module under 40,000 cells contains them.
+Four paths of the QR engine and two of the lane are not held whole by a
+laid-out sub-unit that passes.
 
 .. list-table::
    :header-rows: 1
@@ -547,36 +597,36 @@ sub-unit, because no module under 40,000 cells contains them.
    * - Path
      - Module and size
      - Reason
-   * - follower pair cycle, from a follower's ``cols_pair_q`` through both
-       micro-steps back to it, with the partners' terms through the partner
-       selects of ``slv_qr_cols`` and t from the leader unit, and the
-       compensation and floor of the resolve cycle
-     - ``slv_qr_cols``, 726,310 cells on the RTL with one module per
-       follower, and ``slv_qr`` for t
-     - The followers have no module of their own, and the array that holds
-       them is far over the limit. On the RTL with one module per follower
-       the array alone missed by 1,522 ps at its ports.
+   * - follower pair cycle through t, from the leader unit's registers
+       through its first micro-step and t into the second micro-step of the
+       followers
+     - ``slv_qr``, with ``slv_qr_lead`` and ``slv_qr_col`` on either side
+     - Each layout holds its part against a port delay of 0.30 of the
+       period. t reaches the leader unit's outputs with 183 ps to spare, and
+       the delay estimates of the Sorted QR engine chapter put it in the
+       middle of the cycle.
    * - main array into the tail array, ``cols_next`` of rows 5 to 7 of the
        main array into the load of the tail array
-     - ``slv_qr``, 1,045,163 cells
+     - ``slv_qr``, 1,075,063 cells
      - The path leaves one follower array at ``cols_next`` and ends at the
        registers of the other. On the RTL with one module per follower the
        layout estimate of ``slv_qr`` gave it +16 ps.
    * - conversion of the resolve cycle, the main state through
        ``slv_qr_conv`` into the row registers of the leader unit
        (``lead_row_q``)
-     - ``slv_qr_conv``, 48,568 cells with 85 registers, none of them on the
-       path
-     - Laid out alone it would get 0.40 of the period from input to output.
-       ``make synth SYNTH_TOP=slv_qr_conv`` misses that by 1,276 ps
-       (``conv_perm[5]`` to ``conv_lead[202]``), so it is not laid out.
-   * - control of the engine into the follower arrays and the leader units
-       (``qr_main_pair_q``, ``qr_main_idx_q``, ``qr_main_first_q`` and
-       ``qr_main_lead_first_q``)
+     - ``slv_qr_conv_row``, 7,352 cells and no register
+     - The path runs in one cycle from the registers of the follower array
+       to those of the leader unit, and no module smaller than the engine
+       holds both. Laid out alone the row gets 0.40 of the period from input
+       to output and misses it at WC by 966 ps (``row_place[4]`` to
+       ``row_value[28]``, ``make pnr PNR_UNITS=slv_qr_conv_row``).
+   * - control of the engine into the follower arrays (``qr_main_pair_q``,
+       ``qr_main_idx_q`` and ``qr_main_first_q``)
      - ``slv_qr``
-     - The control registers are in ``slv_qr`` itself. The sub-units see
-       them as inputs at 0.30 of the period. ``qr_main_pair_q`` starts
-       the latest path of ``slv_qr`` by the layout estimate (+59 ps).
+     - The control registers are in ``slv_qr`` itself, and the select
+       decode and the row control are in ``slv_qr_cols``. The column sees
+       their results at its ports at 0.30 of the period. ``qr_main_pair_q``
+       starts the latest path of ``slv_qr`` by the layout estimate (+49 ps).
    * - head slot read and next residual of a level, ``ps_tag_q`` to
        ``lv_nxtb_q`` (33 to 35 cells)
      - ``slv_kbest_level``, 60,875 cells at its default ``LEVEL`` of 6 and
@@ -629,13 +679,29 @@ uncommitted changes to ``rtl/lane/slv_lane_quality.v``. It was laid out again
 alone by ``make pnr PNR_UNITS=slv_lane_quality`` at the commit that holds
 them, with the same figures.
 
-The three sub-units of the QR engine were measured by two calls of
+``slv_qr_front`` and ``slv_qr_out`` were measured by two calls of
 ``make pnr NUM_CORES=4`` on the RTL of commit ``d78e4a2`` with the real-valued
-engine not yet committed, ``slv_qr_lead`` in the first call and
-``slv_qr_front`` in the second. Writing the followers as loops left their RTL
+engine not yet committed. Writing the followers as loops left their RTL
 unchanged. ``slv_qr_out`` was in both calls and stopped at pin placement in
-the first, before its utilization was set. Their hold buffers are the ``hold``
-instances left in the routed netlist.
+the first, before its utilization was set. ``slv_qr_lead`` was laid out again
+after it took its first pair cycle and pair index from its own registers, by
+``make pnr PNR_UNITS="slv_qr_lead slv_qr_col" NUM_CORES=2`` at commit
+``f6e2f96``. The column of the main array was measured by
+``make pnr PNR_UNITS=slv_qr_col NUM_CORES=2`` at commit ``10a08ae``, with the
+same figures as at commit ``edbe906``, where an instance per column held it,
+and ``slv_qr_conv_row`` by
+``make pnr PNR_UNITS=slv_qr_conv_row NUM_CORES=2`` at commit ``d94fc9a``, once
+its utilization, the path report of a unit without registers and the clock
+of its equivalence job were set. The hold buffers of the QR engine's units
+are the ``hold`` instances left in the routed netlist.
+
+The column of the tail array, the default of ``slv_qr_col`` at commit
+``5a5fb81``, was laid out in the first of these calls. It has 19,829 cells
+after synthesis and 22,314 after routing, with 11 hold buffers and 2,243 um²
+at 50 %. It closes with +90 ps of setup and +51 ps of hold slack at WC and
++991 and +15 ps at BC, with every one of its 24,220 nets routed, no DRC
+violation and an equivalent netlist, in 134 s. Its worst setup paths at WC
+are +154 ps from register to register and +90 ps from the shift selects.
 
 .. list-table:: Size after routing
    :header-rows: 1
@@ -731,11 +797,17 @@ instances left in the routed netlist.
      - 6,970
      - 64 %
    * - ``slv_qr_lead``
-     - 60,240
-     - 67,280
-     - 668
-     - 6,697
-     - 50 %
+     - 54,471
+     - 59,151
+     - 852
+     - 5,864
+     - 49 %
+   * - ``slv_qr_col``
+     - 75,261
+     - 91,353
+     - 690
+     - 8,888
+     - 54 %
    * - ``slv_qr_front``
      - 63,529
      - 82,467
@@ -748,6 +820,12 @@ instances left in the routed netlist.
      - 2,587
      - 3,239
      - 38 %
+   * - ``slv_qr_conv_row``
+     - 7,352
+     - 12,363
+     - 0
+     - 1,072
+     - 43 %
 
 .. list-table:: Worst slack, routing and equivalence
    :header-rows: 1
@@ -903,15 +981,25 @@ instances left in the routed netlist.
      - 217
      - ``make pnr``
    * - ``slv_qr_lead``
-     - -63
-     - +50
-     - +488
+     - +159
+     - +29
+     - +676
      - +8
-     - 71,931
+     - 65,948
      - 0
      - equivalent
-     - 1,238
-     - ``make pnr``, misses setup at WC
+     - 284
+     - ``make pnr``
+   * - ``slv_qr_col``
+     - +52
+     - +36
+     - +979
+     - +13
+     - 95,120
+     - 0
+     - equivalent
+     - 492
+     - ``make pnr``
    * - ``slv_qr_front``
      - +205
      - +40
@@ -932,6 +1020,16 @@ instances left in the routed netlist.
      - equivalent
      - 223
      - ``make pnr``
+   * - ``slv_qr_conv_row``
+     - -966
+     - +418
+     - +61
+     - +320
+     - 16,256
+     - 0
+     - equivalent
+     - 90
+     - ``make pnr``, misses setup at WC
 
 The run time is that of the whole target for one unit, with synthesis, the
 layout and the equivalence check. ``tools/logs/pnr.txt`` has the step times
@@ -997,11 +1095,12 @@ The lane and the statistics unit have not been laid out whole, nor has
 ``slv_top``. The synthesis figures of the other units are
 estimates of synthesis alone.
 
-The real-valued QR engine and its follower arrays have not been laid out
-whole, so the paths that no sub-unit holds, the followers' pair cycles among
-them, have only the figures of the layout estimate of
-``make synth SYNTH_TOP=slv_qr``. The whole engine was left for later because
-the leader unit misses setup at its ports.
+The real-valued QR engine has not been laid out whole, so the paths that no
+passing sub-unit holds whole, the hand-over from the main array to the tail
+array, the conversion of the resolve cycle and the path through t, have only
+the figures of the layout estimate of ``make synth SYNTH_TOP=slv_qr``. The
+engine has about a million cells, several times the largest unit laid out
+here.
 
 The netlist of ``slv_top`` with the real-valued engine has not been simulated
 at gate level. The netlist build took about 17 GB at 2.5 million cells, and

@@ -781,14 +781,14 @@ the constraints of the whole design, gives these figures on the present RTL:
      - Value
      - Measured by
    * - setup slack at 2.713 ns, layout estimate
-     - +59 ps
+     - +49 ps
      - ``make synth SYNTH_TOP=slv_qr``
    * - latest path by the layout estimate
      - from the control register ``qr_main_pair_q`` through the main array
        into a follower of the tail array, 41 cells
      - ``make synth SYNTH_TOP=slv_qr``
    * - setup slack before repair
-     - -588 ps
+     - -928 ps
      - ``make synth SYNTH_TOP=slv_qr``
 
 The cell count is given in Area. The engine has not been placed and routed
@@ -1050,8 +1050,8 @@ Area
 ----
 
 Synthesis of ``slv_qr`` (``make synth SYNTH_TOP=slv_qr``, slow corner,
-balanced goal) gives 1,045,163 cells and 15,988 registers. The budget is
-650,000 cells per lane, front end included, so the engine misses it by 61%.
+balanced goal) gives 1,075,063 cells and 16,044 registers. The budget is
+650,000 cells per lane, front end included, so the engine misses it by 65%.
 The estimate below was made before the RTL was written and shows where the
 cells go.
 
@@ -1857,10 +1857,10 @@ copy that has only the ports. The control of each array is checked by
 Known limitations
 -----------------
 
-- The engine takes 1,045,163 cells per lane (``make synth SYNTH_TOP=slv_qr``)
-  against a budget of 650,000, a miss by 61%.
-- The timing is known from synthesis, +59 ps by the layout estimate and
-  -588 ps before repair. The engine has not been placed and routed whole.
+- The engine takes 1,075,063 cells per lane (``make synth SYNTH_TOP=slv_qr``)
+  against a budget of 650,000, a miss by 65%.
+- The timing is known from synthesis, +49 ps by the layout estimate and
+  -928 ps before repair. The engine has not been placed and routed whole.
   The leader unit, a follower column of the main array, the front end and
   the output unit pass in their layouts. The conversion of one row
   (``slv_qr_conv_row``) misses setup at WC by 966 ps from input to output,

@@ -98,17 +98,18 @@ runs `make ci`: `lint`, the tests with coverage on (`test-coverage`), `elab`,
 | LLR quality: LLRs at the clip value where the reference is below half of it, worst bit position over three SNRs | 1.12% (16-QAM, b0), 1.08% (64-QAM, b3), 1.46% (256-QAM, b3) | at most 2% at every bit position | `make test` (`test_accept_llr_quality.py`) |
 | Last-two-level LLRs at the clip value with the column-1 alternatives, against the model without them | 0 against 9.9% (16-QAM), 0 against 11.5% (64-QAM), 6.5% against 20.3% (256-QAM) | at most half | `make test` (`test_top_counter.py`) |
 | One layer against py3gpp's demodulator | within 0.63 LSB | within quantization | `make test` (`test_accept_py3gpp.py`) |
-| Synthesis of `slv_qr`, slow corner, 2.713 ns | 1,045,163 cells, +59 ps by the layout estimate | no negative slack, 650,000 cells | `make synth SYNTH_TOP=slv_qr` |
+| Synthesis of `slv_qr`, slow corner, 2.713 ns | 1,075,063 cells, +49 ps by the layout estimate | no negative slack, 650,000 cells | `make synth SYNTH_TOP=slv_qr` |
 | Synthesis of `slv_top`, slow corner, 2.713 ns | 5,241,909 cells, -61 ps by the layout estimate | no negative slack | `make synth` |
 | Line and branch coverage of the RTL over the whole suite | 94.3% of lines, 96.2% of branches (the lines of constant functions, which run only at elaboration, count as missed), all 67 cover points of `slv_cover_chk.sv` reached | at least 90% each, every point | `make test-coverage`, `make coverage` |
 | Proofs of order, exact latency, credit and loss on the dispatcher and output unit | pass, unbounded (k-induction) | pass | `make formal` |
 | Mutants, 42 one-line faults | 38 killed, 2 waived as equivalent in use, 2 proved equivalent | every fault killed, proved equivalent or at most 2 waived | `make mutants` |
-| Layout of 17 units and sub-units (table in `doc/synthesis.rst`) | every net routed, no router DRC violation, each routed netlist equivalent to its RTL, no negative setup or hold slack at WC and BC but for the QR engine's leader unit, which misses setup at WC by 63 ps from input to output | no violation, no negative slack | `make pnr` |
+| Layout of 19 units and sub-units (table in `doc/synthesis.rst`) | every net routed, no router DRC violation, each routed netlist equivalent to its RTL, no negative setup or hold slack at WC and BC but for one row of the QR engine's conversion unit, which misses setup at WC by 966 ps from input to output | no violation, no negative slack | `make pnr` |
 | Netlist of `slv_top` from X in four states, former complex QR engine | control outputs known from the release, one top-level test of one PRB passes against the model | both | `make gatesim` |
 
 The lane and the statistics unit are laid out by the sub-units that hold
 their deepest paths, the QR engine by its leader, front-end and output units,
-and the units under 40,000 cells whole (`doc/synthesis.rst`). Figures of
+a follower column of the main array and one row of its conversion unit, and
+the units under 40,000 cells whole (`doc/synthesis.rst`). Figures of
 `make pnr`, `make synth` and `make gatesim` were taken at the commits that
 `doc/synthesis.rst` and `tools/README.rst` name. The test figures were
 measured on the real-valued QR engine (`doc/acceptance.rst`).
@@ -117,8 +118,9 @@ measured on the real-valued QR engine (`doc/acceptance.rst`).
 
 | Issue | Reason |
 |---|---|
-| The QR engine takes 1,045,163 cells per lane against a budget of 650,000, a miss by 61% (`make synth SYNTH_TOP=slv_qr`) | Every coordinate of the rotation arrays is a carry-save follower with two micro-step trees and a compensation tree, so that no carry-propagate add falls in a step's cycles |
-| The QR engine is laid out only by its leader, front-end and output units, and the leader unit misses setup at WC by 63 ps on a path from input to output (`make pnr`) | The follower arrays (about 730,000 cells) and the conversion units have no sub-module small enough for the layout flow here, and the leader unit's failing path runs through the array in the engine, where its ports are not timed at 0.30 of the period. Its paths from register to register close with 208 ps |
+| The QR engine takes 1,075,063 cells per lane against a budget of 650,000, a miss by 65% (`make synth SYNTH_TOP=slv_qr`) | Every coordinate of the rotation arrays is a carry-save follower with two micro-step trees and a compensation tree, so that no carry-propagate add falls in a step's cycles |
+| One row of the QR engine's conversion unit (`slv_qr_conv_row`) misses setup at WC by 966 ps from input to output in its layout, so `make pnr` fails (`make pnr PNR_UNITS=slv_qr_conv_row`) | The conversion runs in one cycle from the registers of the follower array to the row registers of the leader unit, so the row has no register of its own and gets 0.40 of the period at its ports. No module smaller than the engine holds both ends, and a register on the path would move every later step by a cycle |
+| The QR engine is not laid out whole, so the follower pair cycle through t, the hand-over from the main array to the tail array and the conversion have only the layout estimate (`make synth SYNTH_TOP=slv_qr`) | The leader unit, a follower column and the front-end and output units pass in their own layouts, each against port delays of 0.30 of the period. The engine has about a million cells |
 | BER ratio 1.31 at 64-QAM and 22 dB against 1.25 on the ten-times sample of the detection order study with the engine's bit-exact model (`make order-study`) | The floating-point real SQRD order gives 1.32 at this point, so the loss comes from the order and the K=10 search and not from the engine's arithmetic. The acceptance test's own vectors give 1.00 there |
 | `slv_top` misses 2.713 ns by 61 ps by the layout estimate (`make synth`), on a step of the statistics unit's SINR divider, after -102 and -71 ps in two earlier builds with the real-valued engine | The path closes in the layout of `slv_stats_form`. `slv_top` has not been built with a higher effort or for speed |
 | The netlist test was not run with the real-valued QR engine (`make gatesim`) | The netlist of `slv_top` has 5.4 million cells, and at 2.5 million the simulator already took about 18 GB of the machine's 24 GB |
