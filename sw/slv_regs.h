@@ -20,6 +20,7 @@
 #define SLV_REG_EVLOG_DATA3 0x03Cu
 #define SLV_REG_EVLOG_DATA(w) (SLV_REG_EVLOG_DATA0 + 4u * (unsigned)(w))
 #define SLV_REG_CNT_BASE 0x040u
+#define SLV_REG_IRC_CTRL 0x080u
 #define SLV_REG_SHADOW_BASE 0x100u
 #define SLV_REG_ACTIVE_BASE 0x200u
 #define SLV_REG_PENDING_BASE 0x300u
@@ -44,7 +45,10 @@
 #define SLV_CNT_EVLOG_LOST 10
 #define SLV_CNT_STATS_OVERRUN 11
 #define SLV_CNT_STATS_DROPPED 12
-#define SLV_NUM_CNT 13
+#define SLV_CNT_IRC_FLOOR 13
+#define SLV_CNT_IRC_MISMATCH 14
+#define SLV_CNT_COV_MISPLACED 15
+#define SLV_NUM_CNT 16
 #define SLV_CNT_SLOTS 16
 #define SLV_CNT_W 32
 #define SLV_REG_CNT(n) (SLV_REG_CNT_BASE + 4u * (unsigned)(n))
@@ -61,8 +65,11 @@
 #define SLV_IRQ_EVLOG_LOST 8
 #define SLV_IRQ_STATS_READY 9
 #define SLV_IRQ_STATS_DROPPED 10
-#define SLV_NUM_IRQ 11
-#define SLV_IRQ_ALL_MASK 0x7FFu
+#define SLV_IRQ_IRC_FLOOR 11
+#define SLV_IRQ_IRC_MISMATCH 12
+#define SLV_IRQ_COV_MISPLACED 13
+#define SLV_NUM_IRQ 14
+#define SLV_IRQ_ALL_MASK 0x3FFFu
 
 /* status fields */
 #define SLV_ST_ARMED 0
@@ -107,6 +114,7 @@
 #define SLV_D2_LAYERS_MASK 0x00700000u
 #define SLV_D2_MOD_LSB 24
 #define SLV_D2_MOD_MASK 0x03000000u
+#define SLV_D2_IRC 28
 
 /* word 3 */
 #define SLV_D3_SCALE_LSB 0
@@ -118,6 +126,11 @@
 #define SLV_IN_DEADLINE_W 16
 #define SLV_IN_DEADLINE_MASK 0x0000FFFFu
 #define SLV_IN_DEADLINE_RESET 0xFFFFu
+
+/* interference rejection control */
+#define SLV_IC_LOAD_SHIFT_LSB 0
+#define SLV_IC_LOAD_SHIFT_MASK 0x0000000Fu
+#define SLV_IC_LOAD_EN 8
 
 /* event log */
 #define SLV_LOG_DEPTH 16
@@ -147,6 +160,7 @@
 #define SLV_LOG_EARLY_END 6
 #define SLV_LOG_SYM_SEQ 7
 #define SLV_LOG_STATS_DROPPED 8
+#define SLV_LOG_IRC_MISMATCH 9
 
 /* quality statistics */
 #define SLV_SS_READY 0

@@ -9,7 +9,9 @@ localparam SLV_CU_TILE_LSB = SLV_CU_ALLOC_LSB + SLV_ALLOC_W;
 localparam SLV_CU_NVAR_LSB = SLV_CU_TILE_LSB + SLV_TILE_W;
 localparam SLV_CU_SLOT_LSB = SLV_CU_NVAR_LSB + SLV_NVAR_W;
 localparam SLV_CU_SOP_LSB = SLV_CU_SLOT_LSB + SLV_SLOT_W;
-localparam SLV_CH_USER_W = SLV_CU_SOP_LSB + 1;
+localparam SLV_CU_COV_LSB = SLV_CU_SOP_LSB + 1;
+localparam SLV_CU_CEXP_LSB = SLV_CU_COV_LSB + 1;
+localparam SLV_CH_USER_W = SLV_CU_CEXP_LSB + SLV_CEXP_W;
 
 // llr stream tuser
 localparam SLV_LU_RNTI_LSB = 0;

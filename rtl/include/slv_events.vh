@@ -10,7 +10,10 @@ localparam SLV_EV_ERASED_TILE = 5;
 localparam SLV_EV_TILE_ISSUED = 6;
 localparam SLV_EV_LATE_INPUT = 7;
 localparam SLV_EV_LATE_OUTPUT = 8;
-localparam SLV_EV_NUM = 9;
+localparam SLV_EV_IRC_FLOOR = 9;
+localparam SLV_EV_IRC_MISMATCH = 10;
+localparam SLV_EV_COV_MISPLACED = 11;
+localparam SLV_EV_NUM = 12;
 
 // quality records dropped in one cycle, one per lane at most
 localparam SLV_EV_DROP_W = 2;
@@ -25,8 +28,9 @@ localparam [SLV_LOG_KIND_W-1:0] SLV_LOG_TLAST_MISSING = 4'd5;
 localparam [SLV_LOG_KIND_W-1:0] SLV_LOG_EARLY_END = 4'd6;
 localparam [SLV_LOG_KIND_W-1:0] SLV_LOG_SYM_SEQ = 4'd7;
 localparam [SLV_LOG_KIND_W-1:0] SLV_LOG_STATS_DROPPED = 4'd8;
+localparam [SLV_LOG_KIND_W-1:0] SLV_LOG_IRC_MISMATCH = 4'd9;
 localparam SLV_LOG_DEPTH = 16;
-localparam SLV_LOG_NUM_KIND = 8;
+localparam SLV_LOG_NUM_KIND = 9;
 
 // stored record: word 0 bits 23:0, then the rnti
 localparam SLV_LR_WORD0_W = 24;

@@ -111,4 +111,14 @@ localparam SLV_PORT_GUARD_EDGES = SLV_RST_SYNC_STAGES + 1;
 
 // fixed schedule: cycles from a tile's issue to its lane start
 localparam SLV_LANE_IN_LAT = 3;
+
+// interference rejection: covariance entries and whitening matrix, code / 2^frac * 2^exponent
+localparam SLV_COV_W = 16;
+localparam SLV_COV_FRAC = 14;
+localparam SLV_CEXP_W = 6;
+localparam SLV_COV_BEATS = 2;
+localparam SLV_WM_W = 16;
+localparam SLV_WM_FRAC = 13;
+localparam SLV_WEXP_W = 6;
+localparam SLV_IRC_LOAD_SHIFT_W = 4;
 /* verilator lint_on UNUSEDPARAM */

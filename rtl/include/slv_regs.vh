@@ -18,6 +18,7 @@ localparam [11:0] SLV_REG_EVLOG_DATA1 = 12'h034;
 localparam [11:0] SLV_REG_EVLOG_DATA2 = 12'h038;
 localparam [11:0] SLV_REG_EVLOG_DATA3 = 12'h03C;
 localparam [11:0] SLV_REG_CNT_BASE = 12'h040;
+localparam [11:0] SLV_REG_IRC_CTRL = 12'h080;
 localparam [11:0] SLV_REG_SHADOW_BASE = 12'h100;
 localparam [11:0] SLV_REG_ACTIVE_BASE = 12'h200;
 localparam [11:0] SLV_REG_PENDING_BASE = 12'h300;
@@ -40,7 +41,10 @@ localparam SLV_CNT_LATE_OUTPUT = 9;
 localparam SLV_CNT_EVLOG_LOST = 10;
 localparam SLV_CNT_STATS_OVERRUN = 11;
 localparam SLV_CNT_STATS_DROPPED = 12;
-localparam SLV_NUM_CNT = 13;
+localparam SLV_CNT_IRC_FLOOR = 13;
+localparam SLV_CNT_IRC_MISMATCH = 14;
+localparam SLV_CNT_COV_MISPLACED = 15;
+localparam SLV_NUM_CNT = 16;
 localparam SLV_CNT_SLOTS = 16;
 localparam SLV_CNT_W = 32;
 
@@ -56,7 +60,10 @@ localparam SLV_IRQ_LATE_OUTPUT = 7;
 localparam SLV_IRQ_EVLOG_LOST = 8;
 localparam SLV_IRQ_STATS_READY = 9;
 localparam SLV_IRQ_STATS_DROPPED = 10;
-localparam SLV_NUM_IRQ = 11;
+localparam SLV_IRQ_IRC_FLOOR = 11;
+localparam SLV_IRQ_IRC_MISMATCH = 12;
+localparam SLV_IRQ_COV_MISPLACED = 13;
+localparam SLV_NUM_IRQ = 14;
 
 // status fields
 localparam SLV_ST_ARMED = 0;
@@ -78,8 +85,13 @@ localparam SLV_D2_DMRS_MASK_LSB = 0;
 localparam SLV_D2_DMRS_MODE_LSB = 16;
 localparam SLV_D2_LAYERS_LSB = 20;
 localparam SLV_D2_MOD_LSB = 24;
+localparam SLV_D2_IRC = 28;
 localparam SLV_D3_SCALE_LSB = 0;
 localparam SLV_D3_DEADLINE_LSB = 16;
+
+// interference rejection control: diagonal loading of 2^-shift times nvar, when enabled
+localparam SLV_IC_LOAD_SHIFT_LSB = 0;
+localparam SLV_IC_LOAD_EN = 8;
 
 // input deadline
 localparam SLV_IN_DEADLINE_W = 16;

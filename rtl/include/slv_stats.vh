@@ -12,7 +12,15 @@ localparam SLV_ST_NREC_LSB = SLV_ST_ERASE_LSB + 1;
 localparam SLV_ST_RDIAG_LSB = SLV_ST_NREC_LSB + SLV_NREC_W;
 localparam SLV_ST_RES_LSB = SLV_ST_RDIAG_LSB + SLV_REAL_LEVELS * SLV_R_W;
 localparam SLV_ST_SIG_LSB = SLV_ST_RES_LSB + SLV_REAL_LEVELS * SLV_ST_RES_W;
-localparam SLV_ST_REC_W = SLV_ST_SIG_LSB + SLV_REAL_LEVELS * SLV_ST_SIG_W;
+localparam SLV_ST_IRC_LSB = SLV_ST_SIG_LSB + SLV_REAL_LEVELS * SLV_ST_SIG_W;
+localparam SLV_ST_WEXP_LSB = SLV_ST_IRC_LSB + 1;
+localparam SLV_ST_REC_W = SLV_ST_WEXP_LSB + SLV_WEXP_W;
+
+// an irc tile's squares are weighted by 2^(-2e - 12), so that the shift 2e + 12 is never
+// negative, and the allocation's reciprocal at formation is 2^12
+localparam SLV_ST_IRC_BIAS = 12;
+localparam SLV_ST_SHIFT_W = 4;
+localparam [SLV_NREC_W-1:0] SLV_ST_IRC_NREC = {6'd12, 16'h8000};
 
 // window of vector 3 to the record
 localparam SLV_ST_Q_LAT = 15;

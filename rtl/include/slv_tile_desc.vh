@@ -18,5 +18,7 @@ localparam SLV_TD_DEADLINE_LSB = SLV_TD_ERASE_LSB + 1;
 localparam SLV_TD_TILE_LSB = SLV_TD_DEADLINE_LSB + SLV_DEADLINE_W;
 localparam SLV_TD_CYCLE_W = 32;
 localparam SLV_TD_CYCLE_LSB = SLV_TD_TILE_LSB + SLV_TILE_W;
-localparam SLV_TD_W = SLV_TD_CYCLE_LSB + SLV_TD_CYCLE_W;
+localparam SLV_TD_IRC_LSB = SLV_TD_CYCLE_LSB + SLV_TD_CYCLE_W;
+localparam SLV_TD_WEXP_LSB = SLV_TD_IRC_LSB + 1;
+localparam SLV_TD_W = SLV_TD_WEXP_LSB + SLV_WEXP_W;
 /* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,23 @@
+// every module includes the whole set and uses a subset
+/* verilator lint_off UNUSEDPARAM */
+// sixteen values of a covariance or whitening matrix, from bit 0: the four real diagonal
+// entries, then the real and imaginary parts of (1,0), (2,0), (2,1), (3,0), (3,1), (3,2)
+localparam SLV_MAT_DIAG = 4;
+localparam SLV_MAT_LOWER = 6;
+localparam SLV_MAT_VALUES = SLV_MAT_DIAG + 2 * SLV_MAT_LOWER;
+localparam SLV_COV_FLAT_W = SLV_MAT_VALUES * SLV_COV_W;
+localparam SLV_COV_BEAT_VALUES = SLV_MAT_VALUES / SLV_COV_BEATS;
+localparam SLV_WM_FLAT_W = SLV_MAT_VALUES * SLV_WM_W;
+
+// whitening store entry; the valid bit is held in flops apart from it
+localparam SLV_WS_WM_LSB = 0;
+localparam SLV_WS_EXP_LSB = SLV_WS_WM_LSB + SLV_WM_FLAT_W;
+localparam SLV_WS_ALLOC_LSB = SLV_WS_EXP_LSB + SLV_WEXP_W;
+localparam SLV_WS_ENTRY_W = SLV_WS_ALLOC_LSB + SLV_ALLOC_W;
+localparam SLV_WS_AW = SLV_PRB_W;
+// cycles from a store read to its entry and valid bit
+localparam SLV_WS_RD_LAT = 1;
+
+// covariance unit budget per prb
+localparam SLV_IRC_PRB_CYCLES = 64;
+/* verilator lint_on UNUSEDPARAM */
