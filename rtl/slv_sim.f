@@ -7,6 +7,8 @@ checkers/slv_dispatch_chk.sv
 checkers/slv_flow_chk.sv
 checkers/slv_host_chk.sv
 checkers/slv_ingest_chk.sv
+checkers/slv_irc_chk.sv
+checkers/slv_irc_store_chk.sv
 checkers/slv_kbest_chk.sv
 checkers/slv_lane_chk.sv
 checkers/slv_lane_quality_chk.sv

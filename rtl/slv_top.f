@@ -13,6 +13,14 @@ front/slv_host.v
 front/slv_host_evlog.v
 front/slv_host_tables.v
 front/slv_ingest.v
+front/slv_irc.v
+front/slv_irc_chol.v
+front/slv_irc_rsqrt.v
+front/slv_irc_sched.v
+front/slv_irc_seed.v
+front/slv_irc_store.v
+front/slv_irc_wcol.v
+front/slv_irc_whiten.v
 front/slv_nrec.v
 front/slv_timing.v
 lane/slv_kbest.v

@@ -23,7 +23,7 @@ module slv_top (
     output wire         s_ch_tready,
     input  wire [127:0] s_ch_tdata,
     input  wire         s_ch_tlast,
-    input  wire [38:0]  s_ch_tuser,
+    input  wire [45:0]  s_ch_tuser,
 
     output wire         m_llr_tvalid,
     input  wire         m_llr_tready,
@@ -45,6 +45,7 @@ module slv_top (
 `include "slv_events.vh"
 `include "slv_regs.vh"
 `include "slv_stats.vh"
+`include "slv_irc.vh"
 
   // reset and port guard
   wire top_rst_n;
@@ -120,6 +121,26 @@ module slv_top (
   wire [SLV_TD_W-1:0]     dsp_lane_desc;
   wire                    dsp_ev_tile;
 
+  // interference rejection
+  wire                          host_irc_load_en;
+  wire [SLV_IRC_LOAD_SHIFT_W-1:0] host_irc_load_shift;
+  wire                          cs_ws_wr_en;
+  wire [SLV_WS_AW-1:0]          cs_ws_wr_prb;
+  wire [SLV_WS_ENTRY_W-1:0]     cs_ws_wr_entry;
+  wire                          cs_ws_clr_en;
+  wire [SLV_WS_AW-1:0]          cs_ws_clr_prb;
+  wire                          cs_ev_irc_floor;
+  wire                          cs_ev_cov_misplaced;
+  wire                          cs_irc_hold;
+  wire                          top_commit_ok = ing_commit_ok && !cs_irc_hold;
+  wire                          ing_ws_rd_en;
+  wire [SLV_WS_AW-1:0]          ing_ws_rd_prb;
+  wire [SLV_WS_ENTRY_W-1:0]     ws_rd_entry;
+  wire                          ws_rd_valid;
+  wire                          ing_ev_irc_mismatch;
+  wire [SLV_ALLOC_W-1:0]        ing_ev_irc_alloc;
+  wire [SLV_RNTI_W-1:0]         ing_ev_irc_rnti;
+
   // lanes and output
   wire [SLV_NUM_LANE-1:0]               lane_llr_valid;
   wire [SLV_NUM_LANE*SLV_LLR_VEC_W-1:0] lane_llr;
@@ -157,6 +178,9 @@ module slv_top (
   assign ev_pulse[SLV_EV_TILE_ISSUED]   = dsp_ev_tile;
   assign ev_pulse[SLV_EV_LATE_INPUT]    = ing_ev_late_input;
   assign ev_pulse[SLV_EV_LATE_OUTPUT]   = out_ev_late_output;
+  assign ev_pulse[SLV_EV_IRC_FLOOR]     = cs_ev_irc_floor;
+  assign ev_pulse[SLV_EV_IRC_MISMATCH]  = ing_ev_irc_mismatch;
+  assign ev_pulse[SLV_EV_COV_MISPLACED] = cs_ev_cov_misplaced;
 
   slv_host u_host (
       .clk            (clk),
@@ -211,6 +235,10 @@ module slv_top (
       .st_ev_drop_log (st_ev_drop_log),
       .st_ev_drop_alloc(st_ev_drop_alloc),
       .st_ev_drop_slot(st_ev_drop_slot),
+      .ing_ev_irc_alloc(ing_ev_irc_alloc),
+      .ing_ev_irc_rnti(ing_ev_irc_rnti),
+      .host_irc_load_en(host_irc_load_en),
+      .host_irc_load_shift(host_irc_load_shift),
       .irq            (irq)
   );
 
@@ -231,7 +259,7 @@ module slv_top (
       .tm_slot_next      (tm_slot_next),
       .tm_pend_slot      (tm_pend_slot),
       .tm_act_slot       (tm_act_slot),
-      .ing_commit_ok     (ing_commit_ok),
+      .ing_commit_ok     (top_commit_ok),
       .tm_strobe_seen    (tm_strobe_seen),
       .ing_ts_sym        (ing_ts_sym),
       .tm_ts             (tm_ts),
@@ -273,6 +301,10 @@ module slv_top (
       .dsp_can_issue       (dsp_can_issue),
       .ing_issue           (ing_issue),
       .ing_tile_y          (ing_tile_y),
+      .ws_rd_en            (ing_ws_rd_en),
+      .ws_rd_prb           (ing_ws_rd_prb),
+      .ws_rd_entry         (ws_rd_entry),
+      .ws_rd_valid         (ws_rd_valid),
       .ing_ev_tlast_missing(ing_ev_tlast_missing),
       .ing_ev_early_end    (ing_ev_early_end),
       .ing_ev_sym_seq      (ing_ev_sym_seq),
@@ -282,7 +314,10 @@ module slv_top (
       .ing_ev_late_input   (ing_ev_late_input),
       .ing_ev_li_cause     (ing_ev_li_cause),
       .ing_ev_li_sym       (ing_ev_li_sym),
-      .ing_ev_li_slot      (ing_ev_li_slot)
+      .ing_ev_li_slot      (ing_ev_li_slot),
+      .ing_ev_irc_mismatch (ing_ev_irc_mismatch),
+      .ing_ev_irc_alloc    (ing_ev_irc_alloc),
+      .ing_ev_irc_rnti     (ing_ev_irc_rnti)
   );
 
   slv_chan_store u_chan_store (
@@ -306,7 +341,33 @@ module slv_top (
       .cs_h           (cs_h),
       .cs_ev_late_chan(cs_ev_late_chan),
       .cs_ev_alloc    (cs_ev_alloc),
-      .cs_ev_slot     (cs_ev_slot)
+      .cs_ev_slot     (cs_ev_slot),
+      .host_irc_load_en(host_irc_load_en),
+      .host_irc_load_shift(host_irc_load_shift),
+      .cs_ws_wr_en    (cs_ws_wr_en),
+      .cs_ws_wr_prb   (cs_ws_wr_prb),
+      .cs_ws_wr_entry (cs_ws_wr_entry),
+      .cs_ws_clr_en   (cs_ws_clr_en),
+      .cs_ws_clr_prb  (cs_ws_clr_prb),
+      .cs_ev_irc_floor(cs_ev_irc_floor),
+      .cs_ev_cov_misplaced(cs_ev_cov_misplaced),
+      .cs_irc_hold    (cs_irc_hold)
+  );
+
+  // whitening store, its banks swap with the channel store's at the commit
+  slv_irc_store u_irc_store (
+      .clk        (clk),
+      .rst_n      (top_rst_n),
+      .ws_swap    (tm_commit),
+      .ws_wr_en   (cs_ws_wr_en),
+      .ws_wr_prb  (cs_ws_wr_prb),
+      .ws_wr_entry(cs_ws_wr_entry),
+      .ws_clr_en  (cs_ws_clr_en),
+      .ws_clr_prb (cs_ws_clr_prb),
+      .ws_rd_en   (ing_ws_rd_en),
+      .ws_rd_prb  (ing_ws_rd_prb),
+      .ws_rd_entry(ws_rd_entry),
+      .ws_rd_valid(ws_rd_valid)
   );
 
   slv_dispatch u_dispatch (

@@ -14,11 +14,19 @@ module slv_chan_store_chk (
     cs_wr_bank_s1,
     cs_wr_half_s1,
     cs_wr_tile_s1,
-    cs_accept,
-    cs_user_sop,
-    cs_beat_ok,
+    cs_nrec_go,
     cs_nrec_valid,
-    cs_valid_q
+    cs_valid_q,
+    irc_out_valid,
+    irc_out_ready,
+    irc_out_data,
+    irc_out_user,
+    irc_out_last,
+    irc_out_keep,
+    cs_out_accept,
+    cs_ws_wr_en,
+    cs_ws_clr_en,
+    cs_out_match
 );
 
   // the shared parameter files are larger than this checker needs
@@ -42,11 +50,19 @@ module slv_chan_store_chk (
   input wire cs_wr_bank_s1;
   input wire cs_wr_half_s1;
   input wire [SLV_TILE_W-1:0] cs_wr_tile_s1;
-  input wire cs_accept;
-  input wire cs_user_sop;
-  input wire cs_beat_ok;
+  input wire cs_nrec_go;
   input wire cs_nrec_valid;
   input wire [SLV_NUM_TILE-1:0] cs_valid_q[0:1];
+  input wire irc_out_valid;
+  input wire irc_out_ready;
+  input wire [SLV_AXIS_W-1:0] irc_out_data;
+  input wire [SLV_CH_USER_W-1:0] irc_out_user;
+  input wire irc_out_last;
+  input wire irc_out_keep;
+  input wire cs_out_accept;
+  input wire cs_ws_wr_en;
+  input wire cs_ws_clr_en;
+  input wire cs_out_match;
 
   // checks start one edge after the first reset ends
   wire chk_released;
@@ -83,7 +99,25 @@ module slv_chan_store_chk (
   // reciprocal ready three cycles after the packet start
   a_nrec_latency :
   assert property (@(posedge clk) disable iff (!chk_released)
-      cs_accept && cs_user_sop && cs_beat_ok |-> ##3 cs_nrec_valid);
+      cs_nrec_go |-> ##3 cs_nrec_valid);
+
+  // covariance unit output held until taken
+  a_irc_out_hold :
+  assert property (@(posedge clk) disable iff (!chk_released)
+      irc_out_valid && !irc_out_ready |=> irc_out_valid && $stable(
+      irc_out_data
+  ) && $stable(
+      irc_out_user
+  ) && $stable(
+      irc_out_last
+  ) && $stable(
+      irc_out_keep
+  ));
+
+  // whitening store writes come with a written beat of the same slot, never in a swap
+  a_ws_with_beat :
+  assert property (@(posedge clk) disable iff (!chk_released)
+      cs_ws_wr_en || cs_ws_clr_en |-> cs_out_accept && cs_out_match && !tm_commit);
 
   // valid bits rise only with the write of a tile's second half
   reg [SLV_NUM_TILE-1:0] prev_valid_q[0:1];

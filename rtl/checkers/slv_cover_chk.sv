@@ -58,7 +58,13 @@ module slv_cover_chk (
     st_ev_publish,
     st_ev_overrun,
     st_ev_drop,
-    st_ev_drop_log
+    st_ev_drop_log,
+    ev_pulse,
+    host_irc_load_en,
+    irc_ws_wr_en,
+    cs_ws_wr_en,
+    cs_ws_clr_en,
+    irc_out_valid
 );
 
   // the shared parameter files are larger than this checker needs
@@ -140,6 +146,12 @@ module slv_cover_chk (
   input wire st_ev_overrun;
   input wire [SLV_EV_DROP_W-1:0] st_ev_drop;
   input wire st_ev_drop_log;
+  input wire [SLV_EV_NUM-1:0] ev_pulse;
+  input wire host_irc_load_en;
+  input wire irc_ws_wr_en;
+  input wire cs_ws_wr_en;
+  input wire cs_ws_clr_en;
+  input wire irc_out_valid;
 
   localparam [SLV_SYM_W-1:0] LAST_SYM = SLV_NUM_SYM - 1;
   localparam [SLV_TILE_VEC-1:0] VMASK_ODD = 4'b1010;
@@ -581,6 +593,48 @@ module slv_cover_chk (
   c_stats_read_at_place :
   cover property (@(posedge clk) disable iff (!chk_on) pg_place && page_read);
 
+  // interference rejection
+  reg prev_irc_q;
+
+  always @(posedge clk) begin
+    if (tile_live) begin
+      prev_irc_q <= ing_tile_desc[SLV_TD_IRC_LSB];
+    end
+  end
+
+  c_irc_tile :
+  cover property (@(posedge clk) disable iff (!chk_on) tile_live && ing_tile_desc[SLV_TD_IRC_LSB]);
+
+  c_irc_after_plain :
+  cover property (@(posedge clk) disable iff (!chk_on)
+      tile_live && ing_tile_desc[SLV_TD_IRC_LSB] && prev_valid_q && !prev_irc_q);
+
+  c_irc_loaded_tile :
+  cover property (@(posedge clk) disable iff (!chk_on)
+      tile_live && ing_tile_desc[SLV_TD_IRC_LSB] && host_irc_load_en);
+
+  c_irc_mismatch :
+  cover property (@(posedge clk) disable iff (!chk_on) ev_pulse[SLV_EV_IRC_MISMATCH]);
+
+  c_irc_floor :
+  cover property (@(posedge clk) disable iff (!chk_on) ev_pulse[SLV_EV_IRC_FLOOR]);
+
+  c_cov_misplaced :
+  cover property (@(posedge clk) disable iff (!chk_on) ev_pulse[SLV_EV_COV_MISPLACED]);
+
+  c_ws_write :
+  cover property (@(posedge clk) disable iff (!chk_on) cs_ws_wr_en);
+
+  c_ws_clear :
+  cover property (@(posedge clk) disable iff (!chk_on) cs_ws_clr_en);
+
+  // a commit between a covariance packet's admission and its write
+  c_ws_write_refused :
+  cover property (@(posedge clk) disable iff (!chk_on) irc_ws_wr_en && !cs_ws_wr_en);
+
+  c_irc_commit_in_flight :
+  cover property (@(posedge clk) disable iff (!chk_on) tm_commit && irc_out_valid);
+
   // resets, counted from the first clock edge in reset
   c_reset_mid_symbol :
   cover property (@(posedge clk) disable iff (!chk_armed) reset_edge && before_in_sym_q);
@@ -659,5 +713,11 @@ bind slv_top slv_cover_chk u_cover_chk (
     .st_ev_publish     (st_ev_publish),
     .st_ev_overrun     (st_ev_overrun),
     .st_ev_drop        (st_ev_drop),
-    .st_ev_drop_log    (st_ev_drop_log)
+    .st_ev_drop_log    (st_ev_drop_log),
+    .ev_pulse          (ev_pulse),
+    .host_irc_load_en  (host_irc_load_en),
+    .irc_ws_wr_en      (u_chan_store.irc_ws_wr_en),
+    .cs_ws_wr_en       (cs_ws_wr_en),
+    .cs_ws_clr_en      (cs_ws_clr_en),
+    .irc_out_valid     (u_chan_store.irc_out_valid)
 );

@@ -41,7 +41,7 @@ module slv_host_chk (
   `include "slv_events.vh"
   `include "slv_regs.vh"
 
-  localparam NUM_SEL = 18;
+  localparam NUM_SEL = 19;
   localparam LOST_W = 4;
 
   input wire clk;

@@ -23,13 +23,23 @@ module slv_ingest_chk (
     ing_desc_ok_q,
     ing_pl_hit_q,
     ing_erase_issue,
-    ing_early_end
+    ing_early_end,
+    ws_rd_en,
+    ws_rd_prb,
+    ing_start,
+    ing_prb_first,
+    ing_fetch_s1,
+    ing_issue_s2,
+    ing_erase_s2,
+    ing_white_valid,
+    ing_white_pos
 );
 
   // the shared parameter files are larger than this checker needs
   /* verilator lint_off UNUSEDPARAM */
   `include "slv_params.vh"
   `include "slv_tile_desc.vh"
+  `include "slv_irc.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
@@ -57,6 +67,15 @@ module slv_ingest_chk (
   input wire ing_pl_hit_q;
   input wire ing_erase_issue;
   input wire ing_early_end;
+  input wire ws_rd_en;
+  input wire [SLV_WS_AW-1:0] ws_rd_prb;
+  input wire ing_start;
+  input wire ing_prb_first;
+  input wire ing_fetch_s1;
+  input wire ing_issue_s2;
+  input wire ing_erase_s2;
+  input wire ing_white_valid;
+  input wire [1:0] ing_white_pos;
 
   localparam SC_LAST = SLV_NUM_SC - 1;
   localparam TILE_LAST = SLV_NUM_TILE - 1;
@@ -126,8 +145,25 @@ module slv_ingest_chk (
       ing_tile_desc
   ));
 
+  // the vectors load as the tile's last re leaves the whitening, two cycles after the issue
   a_y_held :
-  assert property (@(posedge clk) disable iff (!chk_released) !ing_issue |=> $stable(ing_tile_y));
+  assert property (@(posedge clk) disable iff (!chk_released) !ing_issue_s2 |=> $stable(ing_tile_y));
+
+  a_y_last_re :
+  assert property (@(posedge clk) disable iff (!chk_released)
+      ing_issue_s2 && !ing_erase_s2 |-> ing_white_valid && ing_white_pos == 2'd3);
+
+  // a prb's entry is back from the store before its first re
+  a_zero_read :
+  assert property (@(posedge clk) disable iff (!chk_released)
+      ing_start |-> $past(ws_rd_en && ws_rd_prb == '0));
+
+  a_fetch_back :
+  assert property (@(posedge clk) disable iff (!chk_released)
+      ing_prb_first && !ing_start |-> !ing_fetch_s1);
+
+  a_read_range :
+  assert property (@(posedge clk) disable iff (!chk_released) ws_rd_en |-> ws_rd_prb < SLV_NUM_PRB);
 
   // framing state
   a_modes :

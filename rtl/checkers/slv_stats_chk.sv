@@ -242,6 +242,7 @@ module slv_stats_acc_chk (
     ac_u2_addr_q,
     ac_u2_sq0_q,
     ac_u2_sq1_q,
+    ac_u2_shift_q,
     ac_u2_res_q,
     ac_u2_sig_q,
     ac_u3_q,
@@ -265,6 +266,7 @@ module slv_stats_acc_chk (
   input wire [SLV_ST_ENTRY_AW-1:0] ac_u2_addr_q;
   input wire [SqW-1:0] ac_u2_sq0_q;
   input wire [SqW-1:0] ac_u2_sq1_q;
+  input wire [SLV_ST_SHIFT_W-1:0] ac_u2_shift_q;
   input wire [SLV_ST_RPAIR_W-1:0] ac_u2_res_q;
   input wire [SLV_ST_SPAIR_W-1:0] ac_u2_sig_q;
   input wire ac_u3_q;
@@ -312,11 +314,20 @@ module slv_stats_acc_chk (
 
   always @(posedge clk) begin
     if (ac_u2_q) begin
-      chk_upd_r2  <= SLV_ST_R2_W'(ac_u2_sq0_q) + SLV_ST_R2_W'(ac_u2_sq1_q);
+      // an irc tile's squares, shifted right by 2e + 12 and rounded half up
+      chk_upd_r2  <= SLV_ST_R2_W'(chk_weight(ac_u2_sq0_q, ac_u2_shift_q))
+          + SLV_ST_R2_W'(chk_weight(ac_u2_sq1_q, ac_u2_shift_q));
       chk_upd_res <= SLV_ST_RACC_W'(ac_u2_res_q);
       chk_upd_sig <= SLV_ST_SACC_W'(ac_u2_sig_q);
     end
   end
+
+  function automatic logic [SqW-1:0] chk_weight(logic [SqW-1:0] square, logic [SLV_ST_SHIFT_W-1:0] shift);
+    logic [SqW:0] rounded;
+    if (shift == 0) return square;
+    rounded = ({1'b0, square} + ((SqW + 1)'(1) << (shift - 1))) >> shift;
+    return rounded[SqW-1:0];
+  endfunction
 
   always_comb begin
     chk_old = chk_shadow_valid[ac_u3_addr_q] ? chk_shadow[ac_u3_addr_q] : '0;

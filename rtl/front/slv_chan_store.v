@@ -19,13 +19,24 @@ module slv_chan_store (
     cs_h,
     cs_ev_late_chan,
     cs_ev_alloc,
-    cs_ev_slot
+    cs_ev_slot,
+    host_irc_load_en,
+    host_irc_load_shift,
+    cs_ws_wr_en,
+    cs_ws_wr_prb,
+    cs_ws_wr_entry,
+    cs_ws_clr_en,
+    cs_ws_clr_prb,
+    cs_ev_irc_floor,
+    cs_ev_cov_misplaced,
+    cs_irc_hold
 );
 
   // the shared parameter files are larger than this unit needs
   /* verilator lint_off UNUSEDPARAM */
   `include "slv_params.vh"
   `include "slv_axis.vh"
+  `include "slv_irc.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
@@ -49,6 +60,16 @@ module slv_chan_store (
   output reg cs_ev_late_chan;
   output reg [SLV_ALLOC_W-1:0] cs_ev_alloc;
   output reg [SLV_SLOT_W-1:0] cs_ev_slot;
+  input wire host_irc_load_en;
+  input wire [SLV_IRC_LOAD_SHIFT_W-1:0] host_irc_load_shift;
+  output wire cs_ws_wr_en;
+  output wire [SLV_WS_AW-1:0] cs_ws_wr_prb;
+  output wire [SLV_WS_ENTRY_W-1:0] cs_ws_wr_entry;
+  output wire cs_ws_clr_en;
+  output wire [SLV_WS_AW-1:0] cs_ws_clr_prb;
+  output wire cs_ev_irc_floor;
+  output wire cs_ev_cov_misplaced;
+  output wire cs_irc_hold;
 
   localparam NUM_BANK = 2;
   localparam NUM_DEPTH = 4;
@@ -64,68 +85,46 @@ module slv_chan_store (
   localparam [SLV_TILE_W-1:0] LAST_TILE = SLV_NUM_TILE - 1;
   localparam [ROW_W-1:0] ROW_LAST = 2'd3;
 
-  // beat fields and slot judgement
+  // admission by slot tag
   wire [SLV_ALLOC_W-1:0] cs_user_alloc = s_ch_tuser[SLV_CU_ALLOC_LSB+:SLV_ALLOC_W];
   wire [ SLV_TILE_W-1:0] cs_user_tile = s_ch_tuser[SLV_CU_TILE_LSB+:SLV_TILE_W];
   wire [ SLV_NVAR_W-1:0] cs_user_nvar = s_ch_tuser[SLV_CU_NVAR_LSB+:SLV_NVAR_W];
   wire [ SLV_SLOT_W-1:0] cs_user_slot = s_ch_tuser[SLV_CU_SLOT_LSB+:SLV_SLOT_W];
   wire                   cs_user_sop = s_ch_tuser[SLV_CU_SOP_LSB];
+  wire                   cs_user_cov = s_ch_tuser[SLV_CU_COV_LSB];
 
   wire [ SLV_SLOT_W-1:0] cs_slot_diff = cs_user_slot - tm_wr_slot;
   wire                   cs_match = (cs_slot_diff == {SLV_SLOT_W{1'b0}});
   wire                   cs_late = cs_slot_diff[SLV_SLOT_W-1];
 
-  // packet framing
   reg                    cs_pkt_q;
-  reg  [      ROW_W-1:0] cs_row_q;
-  reg  [ SLV_TILE_W-1:0] cs_tile_q;
-  reg                    cs_over_q;
+  reg                    cs_pkt_irc_q;
   reg                    cs_late_seen_q;
-  reg                    cs_tile_ok_q;
   reg                    cs_act_bank_q;
 
   wire                   cs_in_pkt = cs_user_sop || cs_pkt_q;
-  wire [      ROW_W-1:0] cs_row = cs_user_sop ? {ROW_W{1'b0}} : cs_row_q;
-  wire [ SLV_TILE_W-1:0] cs_tile = cs_user_sop ? cs_user_tile : cs_tile_q;
-  wire                   cs_over = cs_user_sop ? (cs_user_tile > LAST_TILE) : cs_over_q;
-  wire                   cs_beat_ok = cs_in_pkt && cs_match && !cs_over;
-  wire                   cs_tile_ok = cs_beat_ok && (cs_row == {ROW_W{1'b0}} || cs_tile_ok_q);
+  wire                   cs_pkt_irc = cs_user_sop ? cs_user_cov : cs_pkt_irc_q;
   wire                   cs_wr_bank = !cs_act_bank_q;
 
-  // beats outside a packet are dropped whatever their tag, so only packet beats wait
+  // beats outside a packet are dropped whatever their tag, so only packet beats wait. late
+  // beats of a covariance packet stop here, the rest reach the write side and are judged again
   wire                   cs_wait = cs_in_pkt && !cs_match && !cs_late;
-  assign s_ch_tready = port_en && !tm_commit && !tm_wr_retag && !cs_wait;
+  wire                   cs_pass = !(cs_in_pkt && cs_late && cs_pkt_irc);
+  wire                   cs_open = port_en && !tm_commit && !tm_wr_retag && !cs_wait;
+  wire                   irc_in_ready;
+
+  assign s_ch_tready = cs_open && (!cs_pass || irc_in_ready);
   wire cs_accept = s_ch_tvalid && s_ch_tready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cs_pkt_q       <= 1'b0;
-      cs_row_q       <= {ROW_W{1'b0}};
-      cs_tile_q      <= {SLV_TILE_W{1'b0}};
-      cs_over_q      <= 1'b0;
+      cs_pkt_irc_q   <= 1'b0;
       cs_late_seen_q <= 1'b0;
     end else if (cs_accept && cs_in_pkt) begin
-      cs_pkt_q <= !s_ch_tlast;
-      cs_row_q <= cs_row + 1'b1;
-      if (cs_row == ROW_LAST) begin
-        cs_tile_q <= cs_tile + 1'b1;
-        cs_over_q <= cs_over || (cs_tile == LAST_TILE);
-      end else begin
-        cs_tile_q <= cs_tile;
-        cs_over_q <= cs_over;
-      end
+      cs_pkt_q       <= !s_ch_tlast;
+      cs_pkt_irc_q   <= cs_pkt_irc;
       cs_late_seen_q <= cs_late || (cs_late_seen_q && !cs_user_sop);
-    end
-  end
-
-  // a tile caught by a swap or retag can no longer become valid
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cs_tile_ok_q <= 1'b0;
-    end else if (tm_commit || tm_wr_retag) begin
-      cs_tile_ok_q <= 1'b0;
-    end else if (cs_accept && cs_in_pkt) begin
-      cs_tile_ok_q <= cs_tile_ok;
     end
   end
 
@@ -141,12 +140,149 @@ module slv_chan_store (
     end
   end
 
+  // covariance unit, plain beats pass in the same cycle
+  wire                   irc_out_valid;
+  wire                   irc_out_ready = port_en && !tm_commit && !tm_wr_retag;
+  wire [ SLV_AXIS_W-1:0] irc_out_data;
+  wire [SLV_CH_USER_W-1:0] irc_out_user;
+  wire                   irc_out_last;
+  wire                   irc_out_keep;
+  wire                   irc_ws_wr_en;
+  wire                   irc_ws_clr_en;
+
+  slv_irc u_irc (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .irc_in_valid    (s_ch_tvalid && cs_open && cs_pass),
+      .irc_in_ready    (irc_in_ready),
+      .irc_in_data     (s_ch_tdata),
+      .irc_in_user     (s_ch_tuser),
+      .irc_in_last     (s_ch_tlast),
+      .irc_load_en     (host_irc_load_en),
+      .irc_load_shift  (host_irc_load_shift),
+      .irc_out_valid   (irc_out_valid),
+      .irc_out_ready   (irc_out_ready),
+      .irc_out_data    (irc_out_data),
+      .irc_out_user    (irc_out_user),
+      .irc_out_last    (irc_out_last),
+      .irc_out_keep    (irc_out_keep),
+      .ws_wr_en        (irc_ws_wr_en),
+      .ws_wr_prb       (cs_ws_wr_prb),
+      .ws_wr_entry     (cs_ws_wr_entry),
+      .ws_clr_en       (irc_ws_clr_en),
+      .ws_clr_prb      (cs_ws_clr_prb),
+      .irc_ev_floor    (cs_ev_irc_floor),
+      .irc_ev_misplaced(cs_ev_cov_misplaced)
+  );
+
+  // write side framing, with the slot tag judged again because a commit can fall between a
+  // covariance packet's admission and its output
+  wire [ SLV_TILE_W-1:0] cs_out_tile = irc_out_user[SLV_CU_TILE_LSB+:SLV_TILE_W];
+  wire [ SLV_SLOT_W-1:0] cs_out_slot = irc_out_user[SLV_CU_SLOT_LSB+:SLV_SLOT_W];
+  wire                   cs_out_sop = irc_out_user[SLV_CU_SOP_LSB];
+  wire                   cs_out_match = (cs_out_slot == tm_wr_slot);
+  wire                   cs_out_accept = irc_out_valid && irc_out_ready;
+
+  reg                    cs_out_pkt_q;
+  reg  [      ROW_W-1:0] cs_row_q;
+  reg  [ SLV_TILE_W-1:0] cs_tile_q;
+  reg                    cs_over_q;
+  reg                    cs_tile_ok_q;
+
+  wire                   cs_out_in_pkt = cs_out_sop || cs_out_pkt_q;
+  wire [      ROW_W-1:0] cs_row = cs_out_sop ? {ROW_W{1'b0}} : cs_row_q;
+  wire [ SLV_TILE_W-1:0] cs_tile = cs_out_sop ? cs_out_tile : cs_tile_q;
+  wire                   cs_over = cs_out_sop ? (cs_out_tile > LAST_TILE) : cs_over_q;
+  wire                   cs_beat_ok = cs_out_in_pkt && cs_out_match && !cs_over && irc_out_keep;
+  wire                   cs_tile_ok = cs_beat_ok && (cs_row == {ROW_W{1'b0}} || cs_tile_ok_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cs_out_pkt_q <= 1'b0;
+      cs_row_q     <= {ROW_W{1'b0}};
+      cs_tile_q    <= {SLV_TILE_W{1'b0}};
+      cs_over_q    <= 1'b0;
+    end else if (cs_out_accept && cs_out_in_pkt) begin
+      cs_out_pkt_q <= !irc_out_last;
+      cs_row_q     <= cs_row + 1'b1;
+      if (cs_row == ROW_LAST) begin
+        cs_tile_q <= cs_tile + 1'b1;
+        cs_over_q <= cs_over || (cs_tile == LAST_TILE);
+      end else begin
+        cs_tile_q <= cs_tile;
+        cs_over_q <= cs_over;
+      end
+    end
+  end
+
+  // a tile caught by a swap or retag can no longer become valid
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cs_tile_ok_q <= 1'b0;
+    end else if (tm_commit || tm_wr_retag) begin
+      cs_tile_ok_q <= 1'b0;
+    end else if (cs_out_accept && cs_out_in_pkt) begin
+      cs_tile_ok_q <= cs_tile_ok;
+    end
+  end
+
+  // covariance packets admitted for the write bank hold the commit until slv_irc has written
+  // them. a packet cut short gives no last beat, so the count is dropped once slv_irc has
+  // moved no covariance packet beat for longer than a prb's factorization
+  localparam OPEN_W = 2;
+  localparam QUIET_W = 7;
+  localparam [QUIET_W-1:0] QUIET_MAX = SLV_IRC_PRB_CYCLES + SLV_SC_PER_PRB + 4;
+
+  reg  [ OPEN_W-1:0] cs_irc_open_q;
+  reg  [QUIET_W-1:0] cs_irc_quiet_q;
+  wire               cs_irc_in_take = s_ch_tvalid && cs_open && cs_pass && irc_in_ready;
+  wire               cs_irc_plain_take = cs_irc_in_take && !(cs_in_pkt && cs_pkt_irc);
+  wire               cs_irc_pkt_start = cs_irc_in_take && cs_user_sop && cs_user_cov;
+  wire               cs_irc_pkt_end = cs_out_accept && irc_out_last && !cs_irc_plain_take;
+  wire               cs_irc_moved = (cs_irc_in_take && !cs_irc_plain_take)
+      || (cs_out_accept && !cs_irc_plain_take);
+  wire               cs_irc_stale = cs_irc_quiet_q == QUIET_MAX;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cs_irc_open_q <= {OPEN_W{1'b0}};
+    end else if (tm_wr_retag || cs_irc_stale) begin
+      cs_irc_open_q <= {OPEN_W{1'b0}};
+    end else if (cs_irc_pkt_start && !cs_irc_pkt_end) begin
+      if (cs_irc_open_q != {OPEN_W{1'b1}}) begin
+        cs_irc_open_q <= cs_irc_open_q + 1'b1;
+      end
+    end else if (cs_irc_pkt_end && !cs_irc_pkt_start) begin
+      if (cs_irc_open_q != {OPEN_W{1'b0}}) begin
+        cs_irc_open_q <= cs_irc_open_q - 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cs_irc_quiet_q <= {QUIET_W{1'b0}};
+    end else if (cs_irc_moved || cs_irc_open_q == {OPEN_W{1'b0}}) begin
+      cs_irc_quiet_q <= {QUIET_W{1'b0}};
+    end else if (!cs_irc_stale) begin
+      cs_irc_quiet_q <= cs_irc_quiet_q + 1'b1;
+    end
+  end
+
+  assign cs_irc_hold = cs_irc_open_q != {OPEN_W{1'b0}} && !cs_irc_stale;
+
+  // whitening store writes land only with a beat that is written to the same bank
+  wire cs_out_written = cs_out_accept && cs_out_match;
+
+  assign cs_ws_wr_en  = irc_ws_wr_en && cs_out_written;
+  assign cs_ws_clr_en = irc_ws_clr_en && cs_out_written;
+
   // half assembly
   reg [SLV_AXIS_W-1:0] cs_hold_q;
 
   always @(posedge clk) begin
-    if (cs_accept && !cs_row[0]) begin
-      cs_hold_q <= s_ch_tdata;
+    if (cs_out_accept && !cs_row[0]) begin
+      cs_hold_q <= irc_out_data;
     end
   end
 
@@ -160,7 +296,7 @@ module slv_chan_store (
     if (!rst_n) begin
       cs_wr_s1 <= 1'b0;
     end else begin
-      cs_wr_s1 <= cs_accept && cs_row[0] && cs_tile_ok;
+      cs_wr_s1 <= cs_out_accept && cs_row[0] && cs_tile_ok;
     end
   end
 
@@ -168,7 +304,7 @@ module slv_chan_store (
     cs_wr_half_s1 <= cs_row[1];
     cs_wr_tile_s1 <= cs_tile;
     cs_wr_bank_s1 <= cs_wr_bank;
-    cs_wr_data_s1 <= {s_ch_tdata, cs_hold_q};
+    cs_wr_data_s1 <= {irc_out_data, cs_hold_q};
   end
 
   // bank swap and valid bits, a rewrite of the first half drops the old valid bit
@@ -203,7 +339,9 @@ module slv_chan_store (
     end
   end
 
-  // noise reciprocal
+  // noise reciprocal, at the admission of a packet's first beat
+  wire cs_nrec_go = cs_accept && cs_user_sop && cs_match && !(cs_user_tile > LAST_TILE);
+
   wire                  cs_nrec_valid;
   wire [SLV_NREC_W-1:0] cs_nrec_value;
   wire [NREC_TAG_W-1:0] cs_nrec_tag;
@@ -213,7 +351,7 @@ module slv_chan_store (
   ) u_nrec (
       .clk           (clk),
       .rst_n         (rst_n),
-      .nrec_in_valid (cs_accept && cs_user_sop && cs_beat_ok),
+      .nrec_in_valid (cs_nrec_go),
       .nrec_in_var   (cs_user_nvar),
       .nrec_in_tag   ({cs_wr_bank, cs_user_alloc}),
       .nrec_out_valid(cs_nrec_valid),

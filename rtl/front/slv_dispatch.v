@@ -37,7 +37,7 @@ module slv_dispatch #(
   input wire [SLV_H_W-1:0] cs_h;
   output reg [SLV_NUM_LANE-1:0] dsp_lane_start;
   output reg [SLV_H_W-1:0] dsp_lane_h;
-  output reg [SLV_TILE_Y_W-1:0] dsp_lane_y;
+  output wire [SLV_TILE_Y_W-1:0] dsp_lane_y;
   output reg [SLV_TD_W-1:0] dsp_lane_desc;
   input wire out_beat_ret;
   input wire out_tile_ret;
@@ -66,7 +66,6 @@ module slv_dispatch #(
   reg                         dsp_issue_s2_q;
   reg     [   SLV_LANE_W-1:0] dsp_lane_s2_q;
   reg     [     SLV_TD_W-1:0] dsp_desc_s2_q;
-  reg     [ SLV_TILE_Y_W-1:0] dsp_y_s2_q;
 
   wire    [  SLV_BEATS_W-1:0] dsp_beats;
   // the llr count is only needed by the output unit
@@ -180,20 +179,21 @@ module slv_dispatch #(
     end
   endgenerate
 
-  // descriptor, vectors and channel matrix
+  // descriptor and channel matrix
   always @(posedge clk) begin
     if (dsp_issue) begin
       dsp_desc_s1_q <= ing_tile_desc;
     end
     if (dsp_issue_s1_q) begin
       dsp_desc_s2_q <= dsp_desc_s1_q;
-      dsp_y_s2_q <= ing_tile_y;
     end
     if (dsp_issue_s2_q) begin
       dsp_lane_desc <= dsp_desc_s2_q;
-      dsp_lane_y <= dsp_y_s2_q;
       dsp_lane_h <= cs_h;
     end
   end
+
+  // the ingest's whitening registers the vectors in the same cycle as the lane registers
+  assign dsp_lane_y = ing_tile_y;
 
 endmodule

@@ -51,6 +51,10 @@ module slv_host (
     st_ev_drop_log,
     st_ev_drop_alloc,
     st_ev_drop_slot,
+    ing_ev_irc_alloc,
+    ing_ev_irc_rnti,
+    host_irc_load_en,
+    host_irc_load_shift,
     irq
 );
 
@@ -114,6 +118,10 @@ module slv_host (
   input wire st_ev_drop_log;
   input wire [SLV_ALLOC_W-1:0] st_ev_drop_alloc;
   input wire [SLV_SLOT_W-1:0] st_ev_drop_slot;
+  input wire [SLV_ALLOC_W-1:0] ing_ev_irc_alloc;
+  input wire [SLV_RNTI_W-1:0] ing_ev_irc_rnti;
+  output wire host_irc_load_en;
+  output wire [SLV_IRC_LOAD_SHIFT_W-1:0] host_irc_load_shift;
   output wire irq;
 
 
@@ -150,7 +158,8 @@ module slv_host (
   localparam HOST_SEL_ACT = 15;
   localparam HOST_SEL_PEND = 16;
   localparam HOST_SEL_STATS = 17;
-  localparam HOST_NUM_SEL = 18;
+  localparam HOST_SEL_IRC_CTRL = 18;
+  localparam HOST_NUM_SEL = 19;
   localparam [HOST_NUM_SEL-1:0] HOST_READ_ONLY = (1 << HOST_SEL_ID) | (1 << HOST_SEL_STATUS) |
       (1 << HOST_SEL_STATS_STATUS) | (1 << HOST_SEL_EVLOG_DATA) | (1 << HOST_SEL_CNT) |
       (1 << HOST_SEL_ACT) | (1 << HOST_SEL_PEND) | (1 << HOST_SEL_STATS);
@@ -181,6 +190,7 @@ module slv_host (
   assign host_sel_d[HOST_SEL_STATS_ACK] = host_aligned && s_apb_paddr == SLV_REG_STATS_ACK;
   assign host_sel_d[HOST_SEL_EVLOG_DATA] = host_aligned && s_apb_paddr >= SLV_REG_EVLOG_DATA0 &&
       s_apb_paddr <= SLV_REG_EVLOG_DATA3;
+  assign host_sel_d[HOST_SEL_IRC_CTRL] = host_aligned && s_apb_paddr == SLV_REG_IRC_CTRL;
   assign host_sel_d[HOST_SEL_CNT] = host_aligned && s_apb_paddr >= SLV_REG_CNT_BASE &&
       s_apb_paddr < SLV_REG_CNT_BASE + HOST_CNT_BYTES;
   assign host_sel_d[HOST_SEL_SHADOW] = host_aligned && s_apb_paddr >= SLV_REG_SHADOW_BASE &&
@@ -305,6 +315,24 @@ module slv_host (
     end
   end
 
+  // interference rejection control
+  reg                            host_irc_load_en_q;
+  reg [SLV_IRC_LOAD_SHIFT_W-1:0] host_irc_load_shift_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_irc_load_en_q    <= 1'b0;
+      host_irc_load_shift_q <= {SLV_IRC_LOAD_SHIFT_W{1'b0}};
+    end else if (host_wr_sel[HOST_SEL_IRC_CTRL]) begin
+      if (s_apb_pstrb[SLV_IC_LOAD_EN/8]) begin
+        host_irc_load_en_q <= s_apb_pwdata[SLV_IC_LOAD_EN];
+      end
+      if (s_apb_pstrb[SLV_IC_LOAD_SHIFT_LSB/8]) begin
+        host_irc_load_shift_q <= s_apb_pwdata[SLV_IC_LOAD_SHIFT_LSB+:SLV_IRC_LOAD_SHIFT_W];
+      end
+    end
+  end
+
   // interrupt status, set wins over clear
   assign host_irq_set[SLV_IRQ_INVALID_DESC] = tm_commit && host_pend_bad != 0;
   assign host_irq_set[SLV_IRQ_SLOT_SKIPPED] = ev_pulse[SLV_EV_SLOT_SKIPPED];
@@ -318,6 +346,9 @@ module slv_host (
   assign host_irq_set[SLV_IRQ_EVLOG_LOST] = host_log_lost != {HOST_LOST_W{1'b0}};
   assign host_irq_set[SLV_IRQ_STATS_READY] = st_ev_publish;
   assign host_irq_set[SLV_IRQ_STATS_DROPPED] = st_ev_drop != {SLV_EV_DROP_W{1'b0}};
+  assign host_irq_set[SLV_IRQ_IRC_FLOOR] = ev_pulse[SLV_EV_IRC_FLOOR];
+  assign host_irq_set[SLV_IRQ_IRC_MISMATCH] = ev_pulse[SLV_EV_IRC_MISMATCH];
+  assign host_irq_set[SLV_IRQ_COV_MISPLACED] = ev_pulse[SLV_EV_COV_MISPLACED];
 
   assign host_irq_clear = host_wr_sel[HOST_SEL_IRQ_STATUS] ?
       host_wdata_bits[SLV_NUM_IRQ-1:0] : {SLV_NUM_IRQ{1'b0}};
@@ -383,6 +414,15 @@ module slv_host (
   assign host_cnt_inc[SLV_CNT_STATS_DROPPED*HOST_CNT_INC_W+:HOST_CNT_INC_W] = {
     {(HOST_CNT_INC_W - SLV_EV_DROP_W) {1'b0}}, st_ev_drop
   };
+  assign host_cnt_inc[SLV_CNT_IRC_FLOOR*HOST_CNT_INC_W+:HOST_CNT_INC_W] = {
+    {(HOST_CNT_INC_W - 1) {1'b0}}, ev_pulse[SLV_EV_IRC_FLOOR]
+  };
+  assign host_cnt_inc[SLV_CNT_IRC_MISMATCH*HOST_CNT_INC_W+:HOST_CNT_INC_W] = {
+    {(HOST_CNT_INC_W - 1) {1'b0}}, ev_pulse[SLV_EV_IRC_MISMATCH]
+  };
+  assign host_cnt_inc[SLV_CNT_COV_MISPLACED*HOST_CNT_INC_W+:HOST_CNT_INC_W] = {
+    {(HOST_CNT_INC_W - 1) {1'b0}}, ev_pulse[SLV_EV_COV_MISPLACED]
+  };
 
   genvar cnt_idx;
   generate
@@ -416,8 +456,6 @@ module slv_host (
     end
   endgenerate
 
-  assign host_cnt[SLV_CNT_SLOTS*SLV_CNT_W-1:SLV_NUM_CNT*SLV_CNT_W] =
-      {((SLV_CNT_SLOTS - SLV_NUM_CNT) * SLV_CNT_W) {1'b0}};
 
   // event records
   function [SLV_LR_W-1:0] host_record;
@@ -443,7 +481,7 @@ module slv_host (
   // every kind but late input reaches the host one cycle after its condition, and waits here
   // until late input catches up, so that records of one cycle enter the log together
   localparam HOST_LATE_N = SLV_LOG_NUM_KIND - 1;
-  localparam HOST_FIELDS_W = SLV_ALLOC_W + SLV_SLOT_W + SLV_ALLOC_W + SLV_RNTI_W + SLV_SLOT_W +
+  localparam HOST_FIELDS_W = SLV_ALLOC_W + SLV_RNTI_W + SLV_ALLOC_W + SLV_SLOT_W + SLV_ALLOC_W + SLV_RNTI_W + SLV_SLOT_W +
       SLV_SYM_W + SLV_SLOT_W + SLV_ALLOC_W + SLV_SLOT_W + SLV_SYM_W + SLV_SLOT_W;
 
   reg  [  HOST_LATE_N-1:0] host_align_valid_q [   0:HOST_ALIGN-1];
@@ -453,6 +491,7 @@ module slv_host (
   wire [HOST_FIELDS_W-1:0] host_align_fields;
 
   assign host_align_valid = {
+    ev_pulse[SLV_EV_IRC_MISMATCH],
     st_ev_drop_log,
     ev_pulse[SLV_EV_SYM_SEQ],
     ev_pulse[SLV_EV_EARLY_END],
@@ -462,6 +501,8 @@ module slv_host (
     ev_pulse[SLV_EV_LATE_OUTPUT]
   };
   assign host_align_fields = {
+    ing_ev_irc_alloc,
+    ing_ev_irc_rnti,
     st_ev_drop_alloc,
     st_ev_drop_slot,
     out_ev_alloc,
@@ -517,6 +558,8 @@ module slv_host (
     end
   endgenerate
 
+  wire [ SLV_ALLOC_W-1:0] host_im_alloc;
+  wire [  SLV_RNTI_W-1:0] host_im_rnti;
   wire [ SLV_ALLOC_W-1:0] host_sd_alloc;
   wire [  SLV_SLOT_W-1:0] host_sd_slot;
   wire [ SLV_ALLOC_W-1:0] host_lo_alloc;
@@ -533,11 +576,14 @@ module slv_host (
   wire [SLV_LOG_NUM_KIND*SLV_LR_W-1:0] host_log_rec;
 
   assign host_late_valid = host_align_valid_q[HOST_ALIGN-1];
-  assign {host_sd_alloc, host_sd_slot, host_lo_alloc, host_lo_rnti, host_lo_slot, host_lo_sym, host_ss_slot, host_lc_alloc,
+  assign {host_im_alloc, host_im_rnti, host_sd_alloc, host_sd_slot, host_lo_alloc, host_lo_rnti, host_lo_slot, host_lo_sym, host_ss_slot, host_lc_alloc,
           host_lc_slot, host_fr_sym, host_fr_slot} = host_align_fields_q[HOST_ALIGN-1];
 
   assign host_log_valid = {host_late_valid, ev_pulse[SLV_EV_LATE_INPUT]};
   assign host_log_rec = {
+    host_record(
+        SLV_LOG_IRC_MISMATCH, 1'b0, host_im_alloc, host_fr_sym, host_fr_slot, host_im_rnti
+    ),
     host_record(
         SLV_LOG_STATS_DROPPED,
         1'b0,
@@ -719,6 +765,10 @@ module slv_host (
     if (host_sel_q[HOST_SEL_STATS]) begin
       host_rdata = st_rd_data;
     end
+    if (host_sel_q[HOST_SEL_IRC_CTRL]) begin
+      host_rdata[SLV_IC_LOAD_SHIFT_LSB+:SLV_IRC_LOAD_SHIFT_W] = host_irc_load_shift_q;
+      host_rdata[SLV_IC_LOAD_EN] = host_irc_load_en_q;
+    end
   end
 
   // apb responses
@@ -731,6 +781,8 @@ module slv_host (
   assign host_slot_load = host_slot_load_q;
   assign host_slot_value = host_slot_value_q;
   assign host_in_deadline = host_in_deadline_q;
+  assign host_irc_load_en = host_irc_load_en_q;
+  assign host_irc_load_shift = host_irc_load_shift_q;
   assign irq = host_irq_q;
 
 endmodule

@@ -17,8 +17,8 @@ module slv_host_evlog (
   `include "slv_events.vh"
 
   localparam NUM_IN = SLV_LOG_NUM_KIND;
-  localparam RANK_W = 3;
-  localparam COUNT_W = RANK_W + 1;
+  localparam RANK_W = 4;
+  localparam COUNT_W = RANK_W;
   localparam PACK_SLOTS = 1 << RANK_W;
   localparam PTR_W = 4;
   localparam LEVEL_W = PTR_W + 1;

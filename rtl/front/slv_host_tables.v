@@ -68,6 +68,7 @@ module slv_host_tables (
               data[SLV_D2_DMRS_MODE_LSB+:SLV_DMRS_MODE_W];
           merged[SLV_AE_LAYERS_LSB+:SLV_LAYERS_W] = data[SLV_D2_LAYERS_LSB+:SLV_LAYERS_W];
           merged[SLV_AE_MOD_LSB+:SLV_MOD_W] = data[SLV_D2_MOD_LSB+:SLV_MOD_W];
+          merged[SLV_AE_IRC_LSB] = data[SLV_D2_IRC];
         end
         default: begin
           merged[SLV_AE_SCALE_LSB+:SLV_SCALE_W] = data[SLV_D3_SCALE_LSB+:SLV_SCALE_W];
@@ -101,6 +102,7 @@ module slv_host_tables (
               entry[SLV_AE_DMRS_MODE_LSB+:SLV_DMRS_MODE_W];
           data[SLV_D2_LAYERS_LSB+:SLV_LAYERS_W] = entry[SLV_AE_LAYERS_LSB+:SLV_LAYERS_W];
           data[SLV_D2_MOD_LSB+:SLV_MOD_W] = entry[SLV_AE_MOD_LSB+:SLV_MOD_W];
+          data[SLV_D2_IRC] = entry[SLV_AE_IRC_LSB];
         end
         default: begin
           data[SLV_D3_SCALE_LSB+:SLV_SCALE_W] = entry[SLV_AE_SCALE_LSB+:SLV_SCALE_W];

@@ -29,6 +29,10 @@ module slv_ingest (
     dsp_can_issue,
     ing_issue,
     ing_tile_y,
+    ws_rd_en,
+    ws_rd_prb,
+    ws_rd_entry,
+    ws_rd_valid,
     ing_ev_tlast_missing,
     ing_ev_early_end,
     ing_ev_sym_seq,
@@ -38,7 +42,10 @@ module slv_ingest (
     ing_ev_late_input,
     ing_ev_li_cause,
     ing_ev_li_sym,
-    ing_ev_li_slot
+    ing_ev_li_slot,
+    ing_ev_irc_mismatch,
+    ing_ev_irc_alloc,
+    ing_ev_irc_rnti
 );
 
   // the shared parameter files are larger than this unit needs
@@ -48,6 +55,7 @@ module slv_ingest (
   `include "slv_tile_desc.vh"
   `include "slv_events.vh"
   `include "slv_regs.vh"
+  `include "slv_irc.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
@@ -80,6 +88,10 @@ module slv_ingest (
   input wire dsp_can_issue;
   output wire ing_issue;
   output reg [SLV_TILE_Y_W-1:0] ing_tile_y;
+  output wire ws_rd_en;
+  output wire [SLV_WS_AW-1:0] ws_rd_prb;
+  input wire [SLV_WS_ENTRY_W-1:0] ws_rd_entry;
+  input wire ws_rd_valid;
   output reg ing_ev_tlast_missing;
   output reg ing_ev_early_end;
   output reg ing_ev_sym_seq;
@@ -90,6 +102,9 @@ module slv_ingest (
   output reg ing_ev_li_cause;
   output reg [SLV_SYM_W-1:0] ing_ev_li_sym;
   output reg [SLV_SLOT_W-1:0] ing_ev_li_slot;
+  output reg ing_ev_irc_mismatch;
+  output reg [SLV_ALLOC_W-1:0] ing_ev_irc_alloc;
+  output reg [SLV_RNTI_W-1:0] ing_ev_irc_rnti;
 
   localparam POS_W = 2;
   localparam [POS_W-1:0] POS_LAST = 2'd3;
@@ -99,6 +114,10 @@ module slv_ingest (
   localparam [SLV_TILE_VEC-1:0] VMASK_ODD = 4'b1010;
   localparam SYM_SPACE = 1 << SLV_SYM_W;
   localparam SYM_PAD = SYM_SPACE - SLV_NUM_SYM;
+  localparam PRB_SC_W = 4;
+  localparam [PRB_SC_W-1:0] PRB_SC_LAST = SLV_SC_PER_PRB - 1;
+  localparam [SLV_PRB_W-1:0] PRB_LAST = SLV_NUM_PRB - 1;
+  localparam [SLV_NREC_MANT_W-1:0] NREC_MANT_ONE = 1 << SLV_NREC_MANT_FRAC;
 
   // active table fields
   wire [ SLV_NUM_ALLOC-1:0] ent_valid;
@@ -113,6 +132,7 @@ module slv_ingest (
   wire [     SLV_MOD_W-1:0] ent_mod                   [0:SLV_NUM_ALLOC-1];
   wire [   SLV_SCALE_W-1:0] ent_scale                 [0:SLV_NUM_ALLOC-1];
   wire [SLV_DEADLINE_W-1:0] ent_deadline              [0:SLV_NUM_ALLOC-1];
+  wire [ SLV_NUM_ALLOC-1:0] ent_irc;
   wire [ SLV_NUM_ALLOC-1:0] ent_rel;
   reg  [    SLV_TILE_W-1:0] ent_first_q               [0:SLV_NUM_ALLOC-1];
   reg  [    SLV_TILE_W-1:0] ent_last_q                [0:SLV_NUM_ALLOC-1];
@@ -140,6 +160,7 @@ module slv_ingest (
       assign ent_mod[ent_idx] = ent[SLV_AE_MOD_LSB+:SLV_MOD_W];
       assign ent_scale[ent_idx] = ent[SLV_AE_SCALE_LSB+:SLV_SCALE_W];
       assign ent_deadline[ent_idx] = ent[SLV_AE_DEADLINE_LSB+:SLV_DEADLINE_W];
+      assign ent_irc[ent_idx] = ent[SLV_AE_IRC_LSB];
 
       // data in the symbol offered at the port
       assign ent_dmrs_pad = {{SYM_PAD{1'b0}}, ent_dmrs_mask[ent_idx]};
@@ -424,10 +445,44 @@ module slv_ingest (
     end
   end
 
+  // prb in stream, its entry and the next prb's
+  reg  [     SLV_PRB_W-1:0] ing_prb_q;
+  reg  [      PRB_SC_W-1:0] ing_prb_sc_q;
+  reg  [SLV_WS_ENTRY_W-1:0] ing_next_entry_q;
+  reg                       ing_next_valid_q;
+  reg                       ing_ent_valid_q;
+  reg  [   SLV_ALLOC_W-1:0] ing_ent_alloc_q;
+  reg  [    SLV_WEXP_W-1:0] ing_ent_exp_q;
+
   // descriptor
   wire [   SYM_SPACE-1:0] ing_pl_dmrs_mask = {{SYM_PAD{1'b0}}, ent_dmrs_mask[ing_pl_alloc_q]};
   wire                    ing_pl_dmrs = ing_pl_dmrs_mask[ing_sym_q];
   wire [SLV_TILE_VEC-1:0] ing_vmask = ing_pl_dmrs ? VMASK_ODD : VMASK_FULL;
+
+  // irc tile check against the committed descriptor, with the entry that the tile's res carry.
+  // a tile whose prb has not started yet finds it in the prefetched entry
+  wire                      ing_irc_on = ent_irc[ing_pl_alloc_q];
+  wire                      ing_prb_ahead = ing_prb_sc_q == {PRB_SC_W{1'b0}};
+  wire                      ing_chk_valid = ing_prb_ahead ? ing_next_valid_q : ing_ent_valid_q;
+  wire [   SLV_ALLOC_W-1:0] ing_chk_alloc = ing_prb_ahead ?
+      ing_next_entry_q[SLV_WS_ALLOC_LSB+:SLV_ALLOC_W] : ing_ent_alloc_q;
+  wire [    SLV_WEXP_W-1:0] ing_chk_exp = ing_prb_ahead ?
+      ing_next_entry_q[SLV_WS_EXP_LSB+:SLV_WEXP_W] : ing_ent_exp_q;
+  wire                      ing_irc_mismatch = !ing_erase_q
+      && (ing_irc_on ? (!ing_chk_valid || ing_chk_alloc != ing_pl_alloc_q) : ing_chk_valid);
+  reg                       ing_desc_mm_q;
+
+  // an irc tile's whitened noise has variance 2^(2e)
+  wire [SLV_NREC_EXP_W-1:0] ing_irc_nrec_exp = -({ing_chk_exp[SLV_WEXP_W-2:0], 1'b0});
+  wire [    SLV_NREC_W-1:0] ing_nrec = ing_irc_on ? {ing_irc_nrec_exp, NREC_MANT_ONE} : cs_nrec;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_desc_mm_q <= 1'b0;
+    end else if (ing_look_go_q) begin
+      ing_desc_mm_q <= ing_irc_mismatch;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -438,41 +493,159 @@ module slv_ingest (
       ing_desc_q[SLV_TD_LAYERS_LSB+:SLV_LAYERS_W]     <= ent_layers[ing_pl_alloc_q];
       ing_desc_q[SLV_TD_MOD_LSB+:SLV_MOD_W]           <= ent_mod[ing_pl_alloc_q];
       ing_desc_q[SLV_TD_SCALE_LSB+:SLV_SCALE_W]       <= ent_scale[ing_pl_alloc_q];
-      ing_desc_q[SLV_TD_NREC_LSB+:SLV_NREC_W]         <= cs_nrec;
+      ing_desc_q[SLV_TD_NREC_LSB+:SLV_NREC_W]         <= ing_nrec;
       ing_desc_q[SLV_TD_VMASK_LSB+:SLV_TILE_VEC]      <= ing_vmask;
       ing_desc_q[SLV_TD_FIRST_LSB]                    <= ing_pl_first_q;
       ing_desc_q[SLV_TD_LAST_LSB]                     <= ing_pl_last_q;
       ing_desc_q[SLV_TD_SLOT_LSB+:SLV_SLOT_W]         <= tm_act_slot;
       ing_desc_q[SLV_TD_SYM_LSB+:SLV_SYM_W]           <= ing_sym_q;
       ing_desc_q[SLV_TD_TIME_LSB+:SLV_TIME_W]         <= ing_time_q;
-      ing_desc_q[SLV_TD_ERASE_LSB]                    <= ing_erase_q || !cs_tile_valid;
+      ing_desc_q[SLV_TD_ERASE_LSB]                    <= ing_erase_q || !cs_tile_valid
+          || ing_irc_mismatch;
       ing_desc_q[SLV_TD_DEADLINE_LSB+:SLV_DEADLINE_W] <= ent_deadline[ing_pl_alloc_q];
       ing_desc_q[SLV_TD_CYCLE_LSB+:SLV_TD_CYCLE_W]    <= ing_cycle_q;
       ing_desc_q[SLV_TD_TILE_LSB+:SLV_TILE_W]         <= ing_pl_tile_q;
+      ing_desc_q[SLV_TD_IRC_LSB]                      <= ing_irc_on;
+      ing_desc_q[SLV_TD_WEXP_LSB+:SLV_WEXP_W]         <= ing_irc_on ? ing_chk_exp : {SLV_WEXP_W{1'b0}};
     end
   end
 
   assign ing_tile_desc = ing_desc_q;
 
-  // tile vectors
-  reg [SLV_VEC_W-1:0] ing_buf_q[0:SLV_TILE_VEC-2];
-  wire [SLV_TILE_VEC-1:0] ing_desc_vmask = ing_desc_q[SLV_TD_VMASK_LSB+:SLV_TILE_VEC];
+  // whitening store reads, the next prb's entry while a prb streams and prb 0 between symbols
+  reg                  ing_fetch_s1;
 
-  always @(posedge clk) begin
-    if (ing_accept && ing_pos != POS_LAST) begin
-      ing_buf_q[ing_pos] <= s_re_tdata;
+  wire ing_re_beat = ing_start || ing_sym_beat;
+  wire ing_prb_first = ing_start || (ing_sym_beat && ing_prb_sc_q == {PRB_SC_W{1'b0}});
+  wire [SLV_PRB_W-1:0] ing_beat_prb = ing_start ? {SLV_PRB_W{1'b0}} : ing_prb_q;
+  wire ing_fetch = ing_prb_first && ing_beat_prb != PRB_LAST;
+  wire ing_zero_read = !ing_in_sym_q || ing_end_count;
+
+  assign ws_rd_en  = ing_fetch || ing_zero_read;
+  assign ws_rd_prb = ing_fetch ? ing_beat_prb + 1'b1 : {SLV_PRB_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_prb_q    <= {SLV_PRB_W{1'b0}};
+      ing_prb_sc_q <= {PRB_SC_W{1'b0}};
+    end else if (ing_start) begin
+      ing_prb_q    <= {SLV_PRB_W{1'b0}};
+      ing_prb_sc_q <= {{(PRB_SC_W - 1) {1'b0}}, 1'b1};
+    end else if (ing_sym_beat) begin
+      if (ing_prb_sc_q == PRB_SC_LAST) begin
+        ing_prb_q    <= ing_prb_q + 1'b1;
+        ing_prb_sc_q <= {PRB_SC_W{1'b0}};
+      end else begin
+        ing_prb_sc_q <= ing_prb_sc_q + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_fetch_s1     <= 1'b0;
+      ing_next_valid_q <= 1'b0;
+    end else begin
+      ing_fetch_s1 <= ing_fetch;
+      if (ing_fetch_s1) begin
+        ing_next_valid_q <= ws_rd_valid;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (ing_erase_issue) begin
+    if (ing_fetch_s1) begin
+      ing_next_entry_q <= ws_rd_entry;
+    end
+  end
+
+  // a symbol's first re takes prb 0 from the read of the cycle before, which saw the bank
+  // that the commit made active
+  wire [SLV_WS_ENTRY_W-1:0] ing_load_entry = ing_start ? ws_rd_entry : ing_next_entry_q;
+  wire                      ing_load_valid = ing_start ? ws_rd_valid : ing_next_valid_q;
+
+  // entry of the prb in stream, carried with its res
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_ent_valid_q <= 1'b0;
+      ing_ent_alloc_q <= {SLV_ALLOC_W{1'b0}};
+      ing_ent_exp_q   <= {SLV_WEXP_W{1'b0}};
+    end else if (ing_prb_first) begin
+      ing_ent_valid_q <= ing_load_valid;
+      ing_ent_alloc_q <= ing_load_entry[SLV_WS_ALLOC_LSB+:SLV_ALLOC_W];
+      ing_ent_exp_q   <= ing_load_entry[SLV_WS_EXP_LSB+:SLV_WEXP_W];
+    end
+  end
+
+
+  // re whitening, every re of a symbol through the same two stages
+  wire                 ing_white_valid;
+  wire [SLV_VEC_W-1:0] ing_white_y;
+  wire [    POS_W-1:0] ing_white_pos;
+
+  slv_irc_whiten #(
+      .TAG_W(POS_W)
+  ) u_whiten (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wh_in_valid (ing_re_beat),
+      .wh_in_y     (s_re_tdata),
+      .wh_in_tag   (ing_start ? {POS_W{1'b0}} : ing_pos),
+      .wh_in_load  (ing_prb_first),
+      .wh_in_en    (ing_load_valid),
+      .wh_in_wm    (ing_load_entry[SLV_WS_WM_LSB+:SLV_WM_FLAT_W]),
+      .wh_out_valid(ing_white_valid),
+      .wh_out_y    (ing_white_y),
+      .wh_out_tag  (ing_white_pos)
+  );
+
+  // tile vectors, the tile's last re joins the others as it leaves the whitening
+  reg [SLV_VEC_W-1:0] ing_buf_q[0:SLV_TILE_VEC-2];
+  reg ing_issue_s1;
+  reg ing_issue_s2;
+  reg ing_erase_s1;
+  reg ing_erase_s2;
+  reg [SLV_TILE_VEC-1:0] ing_vmask_s1;
+  reg [SLV_TILE_VEC-1:0] ing_vmask_s2;
+  wire [SLV_TILE_VEC-1:0] ing_desc_vmask = ing_desc_q[SLV_TD_VMASK_LSB+:SLV_TILE_VEC];
+
+  always @(posedge clk) begin
+    if (ing_white_valid && ing_white_pos != POS_LAST) begin
+      ing_buf_q[ing_white_pos] <= ing_white_y;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_issue_s1 <= 1'b0;
+      ing_issue_s2 <= 1'b0;
+    end else begin
+      ing_issue_s1 <= ing_issue;
+      ing_issue_s2 <= ing_issue_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ing_issue) begin
+      ing_erase_s1 <= ing_erase_issue;
+      ing_vmask_s1 <= ing_desc_vmask;
+    end
+    if (ing_issue_s1) begin
+      ing_erase_s2 <= ing_erase_s1;
+      ing_vmask_s2 <= ing_vmask_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ing_issue_s2 && ing_erase_s2) begin
       ing_tile_y <= {SLV_TILE_Y_W{1'b0}};
-    end else if (ing_norm_issue) begin
+    end else if (ing_issue_s2) begin
       ing_tile_y <= {
-        s_re_tdata & {SLV_VEC_W{ing_desc_vmask[3]}},
-        ing_buf_q[2] & {SLV_VEC_W{ing_desc_vmask[2]}},
-        ing_buf_q[1] & {SLV_VEC_W{ing_desc_vmask[1]}},
-        ing_buf_q[0] & {SLV_VEC_W{ing_desc_vmask[0]}}
+        ing_white_y & {SLV_VEC_W{ing_vmask_s2[3]}},
+        ing_buf_q[2] & {SLV_VEC_W{ing_vmask_s2[2]}},
+        ing_buf_q[1] & {SLV_VEC_W{ing_vmask_s2[1]}},
+        ing_buf_q[0] & {SLV_VEC_W{ing_vmask_s2[0]}}
       };
     end
   end
@@ -486,6 +659,9 @@ module slv_ingest (
       ing_ev_erased        <= 1'b0;
       ing_ev_sym           <= {SLV_SYM_W{1'b0}};
       ing_ev_slot          <= {SLV_SLOT_W{1'b0}};
+      ing_ev_irc_mismatch  <= 1'b0;
+      ing_ev_irc_alloc     <= {SLV_ALLOC_W{1'b0}};
+      ing_ev_irc_rnti      <= {SLV_RNTI_W{1'b0}};
     end else begin
       ing_ev_tlast_missing <= ing_end_count && !s_re_tlast;
       ing_ev_early_end     <= ing_early_end;
@@ -493,6 +669,9 @@ module slv_ingest (
       ing_ev_erased        <= ing_issue && ing_desc_q[SLV_TD_ERASE_LSB];
       ing_ev_sym           <= ing_start ? ing_user_sym : ing_sym_q;
       ing_ev_slot          <= tm_act_slot;
+      ing_ev_irc_mismatch  <= ing_norm_issue && ing_desc_mm_q;
+      ing_ev_irc_alloc     <= ing_pl_alloc_q;
+      ing_ev_irc_rnti      <= ent_rnti[ing_pl_alloc_q];
     end
   end
 

@@ -35,7 +35,8 @@ module slv_lane (
   localparam CTX_TILES = CTX_SPAN / SLV_LANE_PERIOD + 1;
   localparam CTX_AW = $clog2(CTX_TILES);
   localparam CTX_DEPTH = 1 << CTX_AW;
-  localparam CTX_W = SLV_LAYERS_W + SLV_MOD_W + SLV_SCALE_W + SLV_NREC_W + 1 + SLV_TILE_VEC + SLV_ALLOC_W + SLV_SLOT_W;
+  localparam CTX_W = SLV_LAYERS_W + SLV_MOD_W + SLV_SCALE_W + SLV_NREC_W + 1 + SLV_TILE_VEC + SLV_ALLOC_W + SLV_SLOT_W
+      + 1 + SLV_WEXP_W;
   localparam CTX_LAYERS_LSB = 0;
   localparam CTX_MOD_LSB = CTX_LAYERS_LSB + SLV_LAYERS_W;
   localparam CTX_SCALE_LSB = CTX_MOD_LSB + SLV_MOD_W;
@@ -44,6 +45,8 @@ module slv_lane (
   localparam CTX_VMASK_LSB = CTX_ERASE_LSB + 1;
   localparam CTX_ALLOC_LSB = CTX_VMASK_LSB + SLV_TILE_VEC;
   localparam CTX_SLOT_LSB = CTX_ALLOC_LSB + SLV_ALLOC_W;
+  localparam CTX_IRC_LSB = CTX_SLOT_LSB + SLV_SLOT_W;
+  localparam CTX_WEXP_LSB = CTX_IRC_LSB + 1;
   localparam VEC_W = 2;
   localparam FEED_W = 4;
   localparam [FEED_W-1:0] FEED_DUE = SLV_VEC_PERIOD;
@@ -67,6 +70,8 @@ module slv_lane (
   wire                    lane_st_pop;
 
   assign lane_ctx_in = {
+    lane_desc[SLV_TD_WEXP_LSB+:SLV_WEXP_W],
+    lane_desc[SLV_TD_IRC_LSB],
     lane_desc[SLV_TD_SLOT_LSB+:SLV_SLOT_W],
     lane_desc[SLV_TD_ALLOC_LSB+:SLV_ALLOC_W],
     lane_desc[SLV_TD_VMASK_LSB+:SLV_TILE_VEC],
@@ -255,6 +260,8 @@ module slv_lane (
       .lane_st_slot  (lane_ctx_st[CTX_SLOT_LSB+:SLV_SLOT_W]),
       .lane_st_erase (lane_ctx_st[CTX_ERASE_LSB]),
       .lane_st_nrec  (lane_ctx_st[CTX_NREC_LSB+:SLV_NREC_W]),
+      .lane_st_irc   (lane_ctx_st[CTX_IRC_LSB]),
+      .lane_st_wexp  (lane_ctx_st[CTX_WEXP_LSB+:SLV_WEXP_W]),
       .lane_st_pop   (lane_st_pop),
       .lane_st_valid (lane_st_valid),
       .lane_st_rec   (lane_st_rec)

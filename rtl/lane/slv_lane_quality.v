@@ -15,6 +15,8 @@ module slv_lane_quality (
     lane_st_slot,
     lane_st_erase,
     lane_st_nrec,
+    lane_st_irc,
+    lane_st_wexp,
     lane_st_pop,
     lane_st_valid,
     lane_st_rec
@@ -43,6 +45,8 @@ module slv_lane_quality (
   input wire [SLV_SLOT_W-1:0] lane_st_slot;
   input wire lane_st_erase;
   input wire [SLV_NREC_W-1:0] lane_st_nrec;
+  input wire lane_st_irc;
+  input wire [SLV_WEXP_W-1:0] lane_st_wexp;
   output wire lane_st_pop;
   output wire lane_st_valid;
   output wire [SLV_ST_REC_W-1:0] lane_st_rec;
@@ -398,6 +402,8 @@ module slv_lane_quality (
   reg [SLV_TILE_VEC-1:0] lq_rec_vmask_q;
   reg                   lq_rec_erase_q;
   reg [ SLV_NREC_W-1:0] lq_rec_nrec_q;
+  reg                   lq_rec_irc_q;
+  reg [ SLV_WEXP_W-1:0] lq_rec_wexp_q;
   reg [LEVELS*SLV_R_W-1:0] lq_rec_rdiag_q;
 
   always @(posedge clk) begin
@@ -407,6 +413,8 @@ module slv_lane_quality (
       lq_rec_vmask_q <= lane_st_vmask;
       lq_rec_erase_q <= lane_st_erase;
       lq_rec_nrec_q  <= lane_st_nrec;
+      lq_rec_irc_q   <= lane_st_irc;
+      lq_rec_wexp_q  <= lane_st_wexp;
       lq_rec_perm_q  <= lq_tile_perm_q;
       lq_rec_rdiag_q <= lq_rdiag_q;
     end
@@ -414,6 +422,8 @@ module slv_lane_quality (
 
   assign lane_st_valid = lq_rec_valid_q;
   assign lane_st_rec = {
+    lq_rec_wexp_q,
+    lq_rec_irc_q,
     lq_sig_acc_q,
     lq_res_acc_q,
     lq_rec_rdiag_q,

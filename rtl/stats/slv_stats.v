@@ -80,7 +80,9 @@ module slv_stats (
       assign st_rec_erase[lane_g] = lane_st_rec[lane_g*SLV_ST_REC_W+SLV_ST_ERASE_LSB];
       assign st_rec_alloc[lane_g*SLV_ALLOC_W+:SLV_ALLOC_W] = lane_st_rec[lane_g*SLV_ST_REC_W+SLV_ST_ALLOC_LSB+:SLV_ALLOC_W];
       assign st_rec_slot[lane_g*SLV_SLOT_W+:SLV_SLOT_W] = lane_st_rec[lane_g*SLV_ST_REC_W+SLV_ST_SLOT_LSB+:SLV_SLOT_W];
-      assign st_rec_nrec[lane_g*SLV_NREC_W+:SLV_NREC_W] = lane_st_rec[lane_g*SLV_ST_REC_W+SLV_ST_NREC_LSB+:SLV_NREC_W];
+      // an irc tile's 2^(-2e) is in its accumulated squares already
+      assign st_rec_nrec[lane_g*SLV_NREC_W+:SLV_NREC_W] = lane_st_rec[lane_g*SLV_ST_REC_W+SLV_ST_IRC_LSB] ?
+          SLV_ST_IRC_NREC : lane_st_rec[lane_g*SLV_ST_REC_W+SLV_ST_NREC_LSB+:SLV_NREC_W];
     end
   endgenerate
 

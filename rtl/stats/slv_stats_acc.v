@@ -38,7 +38,12 @@ module slv_stats_acc (
   localparam HOLD_RDIAG_LSB = HOLD_POS_LSB + SLV_REAL_LEVELS * POS_W;
   localparam HOLD_RES_LSB = HOLD_RDIAG_LSB + SLV_REAL_LEVELS * SLV_R_W;
   localparam HOLD_SIG_LSB = HOLD_RES_LSB + SLV_REAL_LEVELS * SLV_ST_RES_W;
-  localparam HOLD_W = HOLD_SIG_LSB + SLV_REAL_LEVELS * SLV_ST_SIG_W;
+  localparam HOLD_SHIFT_LSB = HOLD_SIG_LSB + SLV_REAL_LEVELS * SLV_ST_SIG_W;
+  localparam HOLD_W = HOLD_SHIFT_LSB + SLV_ST_SHIFT_W;
+  localparam EXP_EXT_W = SLV_WEXP_W + 2;
+  localparam [SLV_ST_SHIFT_W-1:0] SHIFT_MAX = {SLV_ST_SHIFT_W{1'b1}};
+  localparam signed [EXP_EXT_W-1:0] BIAS = SLV_ST_IRC_BIAS;
+  localparam signed [EXP_EXT_W-1:0] SHIFT_LIMIT = {{(EXP_EXT_W - SLV_ST_SHIFT_W) {1'b0}}, SHIFT_MAX};
 
   integer lane;
   integer position;
@@ -50,6 +55,9 @@ module slv_stats_acc (
   reg [SLV_ST_REC_W-1:0] ac_rec;
   reg [HOLD_W-1:0] ac_entry;
   reg [SLV_REAL_LEVELS*POS_W-1:0] ac_col_pos;
+  reg [SLV_WEXP_W:0] ac_twice_e;
+  reg signed [EXP_EXT_W-1:0] ac_shift_ext;
+  reg [SLV_ST_SHIFT_W-1:0] ac_shift;
 
   always @(*) begin
     for (lane = 0; lane < SLV_NUM_LANE; lane = lane + 1) begin
@@ -68,6 +76,17 @@ module slv_stats_acc (
       ac_entry[HOLD_RDIAG_LSB+:SLV_REAL_LEVELS*SLV_R_W] = ac_rec[SLV_ST_RDIAG_LSB+:SLV_REAL_LEVELS*SLV_R_W];
       ac_entry[HOLD_RES_LSB+:SLV_REAL_LEVELS*SLV_ST_RES_W] = ac_rec[SLV_ST_RES_LSB+:SLV_REAL_LEVELS*SLV_ST_RES_W];
       ac_entry[HOLD_SIG_LSB+:SLV_REAL_LEVELS*SLV_ST_SIG_W] = ac_rec[SLV_ST_SIG_LSB+:SLV_REAL_LEVELS*SLV_ST_SIG_W];
+      // weight 2^(-2e - 12) of an irc tile, a right shift by 2e + 12
+      ac_twice_e = {ac_rec[SLV_ST_WEXP_LSB+:SLV_WEXP_W], 1'b0};
+      ac_shift_ext = {ac_twice_e[SLV_WEXP_W], ac_twice_e} + BIAS;
+      if (!ac_rec[SLV_ST_IRC_LSB] || ac_shift_ext < 0) begin
+        ac_shift = {SLV_ST_SHIFT_W{1'b0}};
+      end else if (ac_shift_ext > SHIFT_LIMIT) begin
+        ac_shift = SHIFT_MAX;
+      end else begin
+        ac_shift = ac_shift_ext[SLV_ST_SHIFT_W-1:0];
+      end
+      ac_entry[HOLD_SHIFT_LSB+:SLV_ST_SHIFT_W] = ac_shift;
       ac_hold_d[lane*HOLD_W+:HOLD_W] = ac_entry;
     end
   end
@@ -168,6 +187,7 @@ module slv_stats_acc (
   reg [   SLV_ST_RES_W-1:0] ac_u1_res1_q;
   reg [   SLV_ST_SIG_W-1:0] ac_u1_sig0_q;
   reg [   SLV_ST_SIG_W-1:0] ac_u1_sig1_q;
+  reg [ SLV_ST_SHIFT_W-1:0] ac_u1_shift_q;
 
   always @(posedge clk) begin
     // both lookups run side by side, so the read address mux stays off this path
@@ -184,6 +204,7 @@ module slv_stats_acc (
       ac_u1_res1_q <= ac_cur[HOLD_RES_LSB+ac_pos_quad*SLV_ST_RES_W+:SLV_ST_RES_W];
       ac_u1_sig0_q <= ac_cur[HOLD_SIG_LSB+ac_pos_in_phase*SLV_ST_SIG_W+:SLV_ST_SIG_W];
       ac_u1_sig1_q <= ac_cur[HOLD_SIG_LSB+ac_pos_quad*SLV_ST_SIG_W+:SLV_ST_SIG_W];
+      ac_u1_shift_q <= ac_cur[HOLD_SHIFT_LSB+:SLV_ST_SHIFT_W];
     end
   end
 
@@ -200,6 +221,7 @@ module slv_stats_acc (
   reg         [ SLV_ST_RPAIR_W-1:0] ac_u2_res_q;
   reg         [ SLV_ST_SPAIR_W-1:0] ac_u2_sig_q;
   reg         [   SLV_ST_ACC_W-1:0] ac_u2_base_q;
+  reg         [ SLV_ST_SHIFT_W-1:0] ac_u2_shift_q;
 
   assign ac_stored = ac_rv_q ? ac_rdata[SLV_ST_ACC_W-1:0] : {SLV_ST_ACC_W{1'b0}};
   assign form_rdata = ac_stored;
@@ -216,6 +238,7 @@ module slv_stats_acc (
       ac_u2_res_q  <= {1'b0, ac_u1_res0_q} + {1'b0, ac_u1_res1_q};
       ac_u2_sig_q  <= {1'b0, ac_u1_sig0_q} + {1'b0, ac_u1_sig1_q};
       ac_u2_base_q <= ac_stored;
+      ac_u2_shift_q <= ac_u1_shift_q;
     end
   end
 
@@ -230,9 +253,18 @@ module slv_stats_acc (
   wire [    SLV_ST_SACC_W:0] ac_sig_sum;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // weighted squares rounded half up, the bit below the shift added as a carry; a plain
+  // tile's shift is zero and adds the squares unchanged
+  wire [SQ_W:0] ac_sq0_ext = {ac_u2_sq0_q, 1'b0};
+  wire [SQ_W:0] ac_sq1_ext = {ac_u2_sq1_q, 1'b0};
+  wire [SQ_W-1:0] ac_wsq0 = ac_u2_sq0_q >> ac_u2_shift_q;
+  wire [SQ_W-1:0] ac_wsq1 = ac_u2_sq1_q >> ac_u2_shift_q;
+
   assign ac_r2_sum = {1'b0, ac_u2_base_q[SLV_ST_R2_LSB+:SLV_ST_R2_W]}
-      + {{(SLV_ST_R2_W + 1 - SQ_W) {1'b0}}, ac_u2_sq0_q}
-      + {{(SLV_ST_R2_W + 1 - SQ_W) {1'b0}}, ac_u2_sq1_q};
+      + {{(SLV_ST_R2_W + 1 - SQ_W) {1'b0}}, ac_wsq0}
+      + {{(SLV_ST_R2_W + 1 - SQ_W) {1'b0}}, ac_wsq1}
+      + {{SLV_ST_R2_W{1'b0}}, ac_sq0_ext[{1'b0, ac_u2_shift_q}]}
+      + {{SLV_ST_R2_W{1'b0}}, ac_sq1_ext[{1'b0, ac_u2_shift_q}]};
   assign ac_res_sum = {1'b0, ac_u2_base_q[SLV_ST_RACC_LSB+:SLV_ST_RACC_W]}
       + {{(SLV_ST_RACC_W + 1 - SLV_ST_RPAIR_W) {1'b0}}, ac_u2_res_q};
   assign ac_sig_sum = {1'b0, ac_u2_base_q[SLV_ST_SACC_LSB+:SLV_ST_SACC_W]}
