@@ -11,7 +11,8 @@ include tools/tools.mk
 VERILATOR_LINT = verilator --lint-only -Wall -Wno-MULTITOP --top-module slv_top -Irtl/include
 SLANG_LINT = slang --top slv_top -Irtl/include --error-limit=50
 
-.PHONY: all ci lint test test-unit test-top elab mutants synth synth-unit formal clean tools-version order-study
+.PHONY: all ci lint test test-unit test-top elab mutants synth synth-unit formal clean tools-version order-study \
+  irc-study
 
 all: lint test elab
 
@@ -52,6 +53,10 @@ elab:
 # at every SNR. It runs for several minutes, so ci leaves it out
 order-study:
 	python3 dv/model/ordering_study.py --large --options c5,c12
+
+# fixed-point study of the covariance unit, the figures of its chapter
+irc-study:
+	python3 dv/model/irc_study.py
 
 mutants:
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.csv --build $(BUILD)/mutants --jobs $(NPROC)

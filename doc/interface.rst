@@ -96,7 +96,7 @@ Ports
      - last beat of a channel packet
    * - ``s_ch_tuser``
      - in
-     - 39
+     - 46
      - packet fields, see below
    * - ``m_llr_tvalid``, ``m_llr_tready``
      - out, in
@@ -172,7 +172,9 @@ Channel stream
 One packet per allocation per slot carries the channel estimates of the
 allocation's tiles in increasing order, four beats per tile. Beat ``r`` of a
 tile is receive antenna ``r`` and holds the four layers. TUSER is constant over
-a packet.
+a plain packet except ``sop``. In an IRC packet the tile field and, on
+covariance beats, ``cov`` and ``cexp`` vary as section Covariance beats
+describes.
 
 .. list-table:: Channel stream TUSER
    :header-rows: 1
@@ -185,7 +187,8 @@ a packet.
      - allocation index in the slot's table
    * - ``[13:4]``
      - tile
-     - tile index of the packet's first tile, 0 to 818
+     - tile index of the packet's first tile, 0 to 818. In an IRC packet,
+       the beat's own tile, and on a covariance beat the first tile of its PRB
    * - ``[29:14]``
      - nvar
      - noise variance per complex sample, unsigned, 12 fractional bits
@@ -195,10 +198,76 @@ a packet.
    * - ``[38]``
      - sop
      - set on the first beat of a packet only
+   * - ``[39]``
+     - cov
+     - set on a covariance beat
+   * - ``[45:40]``
+     - cexp
+     - covariance exponent of the PRB, two's complement, on covariance beats
 
 A beat is written, held or dropped according to its slot tag, as the
 specification's section Channel store describes. After reset, beats are
 dropped until a beat with ``sop`` set.
+
+A source that drives ``cov`` and ``cexp`` to zero sends plain packets, which
+are processed as in earlier releases.
+
+Covariance beats
+~~~~~~~~~~~~~~~~
+
+The packet of an allocation detected with interference rejection (descriptor
+bit IRC) starts with a covariance beat. Ahead of the twelve beats of each PRB's
+three tiles it carries that PRB's covariance of interference plus noise over
+the four receive antennas in two beats, beat 0 then beat 1. Both beats have
+``cov`` set, the PRB's exponent in ``cexp`` and the first tile index of their
+own PRB in the tile field, 3p for PRB p. The first beat of the packet
+therefore carries the packet's first tile index, which must be a multiple of
+3. Each tile beat of an IRC packet carries the index of its own tile, unlike
+a plain packet, whose beats all carry the packet's first tile index. The
+other TUSER fields stay constant over the packet. A packet whose first beat
+does not have ``cov`` set is a plain packet.
+
+A covariance beat that names a PRB already passed is discarded together
+with the tile beats that follow it, and one that names a later PRB drops the
+PRBs it skips. A tile beat with another tile's index drops its PRB. A lost or
+misplaced beat therefore cannot put a PRB's channel or covariance at another
+PRB's index. Beat 0 and beat 1 carry no number of their own and must be sent
+in that order.
+
+.. list-table:: Covariance beat data
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Content
+   * - 0
+     - ``[63:0]``
+     - diagonal entries (0,0), (1,1), (2,2), (3,3), entry ``k`` at
+       ``[16k+15:16k]``
+   * - 0
+     - ``[127:64]``
+     - real and imaginary part of (1,0), then of (2,0)
+   * - 1
+     - ``[63:0]``
+     - real and imaginary part of (2,1), then of (3,0)
+   * - 1
+     - ``[127:64]``
+     - real and imaginary part of (3,1), then of (3,2)
+
+Every entry is a signed 16-bit code with value ``code / 2^14 x 2^cexp`` in
+squared sample units, the units of ``nvar``. Entry (i,j) is the covariance of
+antenna ``i`` with antenna ``j``, E[n_i conj(n_j)], and the entries above the
+diagonal, their conjugates, are not sent. The source sets ``cexp`` so that the
+largest diagonal code lies in [2^14, 2^15) and rounds every entry to the
+nearest code. Interference from 0 to 30 dB above the noise is then held. The
+covariance unit chapter of the specification gives the arithmetic and the
+handling of damaged packets.
+
+The noise variance in ``nvar`` sets the diagonal loading (register IRC_CTRL)
+and the floor of the factorization, so it must be the noise alone, without the
+interference. The channel stream carries 14 beats per PRB for an IRC packet
+against 12 for a plain packet, and a PRB's beats may be held for up to 64
+cycles while its whitening matrix is formed.
 
 LLR stream
 ----------

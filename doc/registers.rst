@@ -3,7 +3,7 @@ access takes exactly the two APB cycles (setup and access) once the ports are
 enabled, because PREADY is held high from then on. Write data is merged by the
 PSTRB byte enables, so a byte lane whose strobe is low keeps its old value.
 This holds for every field, including the write-1-to-clear and clear bits, so
-IRQ_STATUS bits 8 to 10, CNT_CLEAR bits 8 to 12 and EVLOG_STATUS bit 8 take
+IRQ_STATUS bits 8 to 13, CNT_CLEAR bits 8 to 15 and EVLOG_STATUS bit 8 take
 effect only with ``PSTRB[1]`` set. PPROT is ignored. Bits that are not listed
 read as 0 and ignore writes.
 
@@ -57,17 +57,17 @@ Register map
      - IRQ_STATUS
      - W1C
      - 0
-     - ``[10:0]`` interrupt status, a 1 written clears the bit
+     - ``[13:0]`` interrupt status, a 1 written clears the bit
    * - ``0x018``
      - IRQ_MASK
      - RW
      - 0
-     - ``[10:0]`` interrupt enables, same bits as IRQ_STATUS
+     - ``[13:0]`` interrupt enables, same bits as IRQ_STATUS
    * - ``0x01C``
      - CNT_CLEAR
      - WO
      - 0
-     - ``[12:0]`` a 1 in bit ``n`` clears counter ``n``
+     - ``[15:0]`` a 1 in bit ``n`` clears counter ``n``
    * - ``0x020``
      - IN_DEADLINE
      - RW
@@ -100,7 +100,12 @@ Register map
      - CNT\ *n*
      - RO
      - 0
-     - event counter ``n`` (0 to 12), 32 bits, see Counters
+     - event counter ``n`` (0 to 15), 32 bits, see Counters
+   * - ``0x080``
+     - IRC_CTRL
+     - RW
+     - 0
+     - diagonal loading of interference rejection, see Interference rejection
    * - ``0x100 + 16e + 4w``
      - SHADOW
      - RW
@@ -122,7 +127,7 @@ Register map
      - 0
      - word ``w`` (0 to 15) of the published statistics of allocation ``a``
 
-The holes are ``0x074`` to ``0x0FC`` and ``0x800`` to ``0xFFC``.
+The holes are ``0x084`` to ``0x0FC`` and ``0x800`` to ``0xFFC``.
 
 A write to SLOT_NEXT loads the slot number in the timing controller, and a read
 returns the number that the timing controller holds. A write of 1 to ARM arms
@@ -198,6 +203,17 @@ the table is captured.
    * - 10
      - STATS_DROPPED
      - a quality record dropped by the statistics unit
+   * - 11
+     - IRC_FLOOR
+     - a pivot of the covariance unit replaced by the floor
+   * - 12
+     - IRC_MISMATCH
+     - a tile erased because its whitening store entry disagrees with its
+       descriptor
+   * - 13
+     - COV_MISPLACED
+     - a PRB of an IRC packet dropped for misplaced or missing covariance
+       beats
 
 The ``irq`` output is a flop that equals the OR of ``IRQ_STATUS & IRQ_MASK``
 as both stand after each clock edge.
@@ -248,10 +264,20 @@ as both stand after each clock edge.
      - STATS_DROPPED
      - quality records dropped by the statistics unit, see Dropped quality
        records
+   * - 13
+     - IRC_FLOOR
+     - floored pivots, one per pivot
+   * - 14
+     - IRC_MISMATCH
+     - tiles erased by the interference rejection tile check
+   * - 15
+     - COV_MISPLACED
+     - PRBs of IRC packets dropped for misplaced or missing covariance beats,
+       one per PRB
 
-Counters 0 to 11 wrap from ``0xFFFFFFFF`` to 0. Counter STATS_DROPPED
-saturates at ``0xFFFFFFFF`` and stays there until it is cleared. Counter
-addresses ``0x074`` to ``0x07C`` are holes.
+Counters 0 to 11 and 13 to 15 wrap from ``0xFFFFFFFF`` to 0. Counter
+STATS_DROPPED saturates at ``0xFFFFFFFF`` and stays there until it is cleared.
+Every counted event also sets its IRQ_STATUS bit.
 
 Allocation entries
 ~~~~~~~~~~~~~~~~~~
@@ -301,6 +327,10 @@ The three tables have the same layout, four words per entry.
      - ``[25:24]``
      - mod
      - 0 QPSK, 1 16-QAM, 2 64-QAM, 3 256-QAM
+   * - 2
+     - ``[28]``
+     - irc
+     - detect with interference rejection, see Interference rejection
    * - 3
      - ``[7:0]``
      - scale
@@ -469,9 +499,15 @@ Fields that a kind does not name are 0.
      - STATS_DROPPED
      - alloc, slot (of the dropped quality record)
      - the cycle in which the dropped record reaches the statistics unit
+   * - 9
+     - IRC_MISMATCH
+     - alloc, rnti, slot (active slot), symbol of the erased tile
+     - the handshake of the RE beat that completes the tile
 
 Erased tiles and invalid descriptors are counted but not logged, because there
-can be one per tile or per entry. For the same reason a STATS_DROPPED record is
+can be one per tile or per entry. A tile erased by the interference rejection
+tile check is logged as well, because it points to a descriptor that was
+changed after its channel packet had arrived, and is rare in normal operation. For the same reason a STATS_DROPPED record is
 written once per slot rather than once per dropped record, as described in
 Dropped quality records. Records of conditions in one cycle enter the
 log together, in increasing kind order, and records of different cycles enter
@@ -626,3 +662,48 @@ cycle). Where it meets other activity in that cycle, the result is as follows.
 
 A SLOT_NEXT write reaches the timing controller one cycle after the access
 completes. That is why its boundary is one cycle earlier than the shadow's.
+
+Interference rejection
+~~~~~~~~~~~~~~~~~~~~~~
+
+An allocation whose entry has bit irc set is detected with interference
+rejection combining. Its channel packet must carry a covariance ahead of each
+PRB (interface document, section Covariance beats), and its tiles are
+detected on data whitened by the PRB's whitening matrix.
+
+.. list-table:: IRC_CTRL
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Content
+   * - ``[3:0]``
+     - load_shift
+     - ``m``, the loading is 2^-m times the packet's noise variance
+   * - ``[8]``
+     - load_en
+     - 1 adds the loading to the diagonal of every covariance, 0 adds none
+
+The covariance unit samples IRC_CTRL when it takes a PRB's second covariance
+beat, so a write takes effect from the next PRB. A pivot of the factorization
+at or below 1/16 of the packet's noise variance after the loading (the
+smallest noise variance of the format when the noise variance is 0) is
+replaced by that floor. Each such pivot adds 1 to counter IRC_FLOOR and sets
+IRQ_STATUS bit IRC_FLOOR, and detection continues.
+
+The irc bit is read from the committed entry when a tile is formed, and
+compared with the whitening store entry of the tile's PRB in the active bank.
+The entry is valid only when an IRC packet of the slot whitened the PRB's
+channel, and it holds that packet's allocation index. The tile is erased as
+for a missing channel estimate, and counted in ERASED_TILE like any erased
+tile. It also adds 1 to counter IRC_MISMATCH, sets IRQ_STATUS bit
+IRC_MISMATCH and is logged as kind IRC_MISMATCH. This happens when either of
+the following holds:
+
+- irc is set and the entry is not valid or holds another allocation index;
+- irc is clear and the entry is valid.
+
+A PRB of an IRC packet whose covariance beats are missing, misplaced or of
+the wrong number is not written, so its tiles are erased for a missing
+channel estimate. It adds 1 to counter COV_MISPLACED and sets IRQ_STATUS bit
+COV_MISPLACED.

@@ -90,6 +90,19 @@ Units
      - ``slv_chan_store``
      - two banks of 819 x 512 bits, per-tile valid bits, per-allocation noise
        variance and its reciprocal
+   * - Covariance unit
+     - ``slv_irc``
+     - per-PRB covariance of an IRC packet, diagonal loading, Cholesky
+       factorization and whitening matrix with its exponent, whitening of the
+       channel beats, framing of covariance beats
+   * - Whitening store
+     - ``slv_irc_store``
+     - two banks of 273 whitening matrices with exponent, allocation index and
+       valid bit, swapped with the channel banks
+   * - RE whitening
+     - ``slv_irc_whiten``
+     - product of every data RE of an IRC allocation with its PRB's whitening
+       matrix, on the same pipeline for every RE
    * - Tile dispatcher
      - ``slv_dispatch``
      - round-robin issue to the lanes, cadence and spacing, output credit
