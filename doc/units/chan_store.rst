@@ -70,6 +70,59 @@ TREADY is low while ``port_en`` is low, in the cycles of ``tm_commit`` and
 ``tm_wr_retag``, and for a waiting beat of a packet. It depends on TUSER and never on
 TDATA.
 
+Covariance unit
+---------------
+
+``slv_irc`` sits between the admission and the write path. Every beat that is
+accepted is handed to it, except a late beat of a packet whose first beat is
+a covariance beat, which is dropped at the admission. Plain beats pass through
+it in the same cycle, so a plain packet is written exactly as described above.
+The beats of a covariance packet are held inside ``slv_irc`` while a PRB's
+whitening matrix is formed, and TREADY is then also low while ``slv_irc``
+cannot take a beat.
+
+The write path frames the beats that leave ``slv_irc`` (start flag, tile
+index and TLAST from its output TUSER) and judges the slot tag of each of them
+again against ``tm_wr_slot`` of the cycle in which it leaves. A beat whose tag
+no longer matches, because a commit or a retag came between its admission and
+its output, is not written, and its tile stays invalid. A beat with
+``irc_out_keep`` low counts in the tile sequence but is not written either.
+The output is taken in every cycle but those of ``tm_commit`` and
+``tm_wr_retag`` and while ``port_en`` is low.
+
+A whitening store write or valid-bit clear from ``slv_irc`` is passed on only
+in the cycle of an output beat whose slot tag matches, so the entry lands in
+the bank that the packet's tiles are written to. No write or clear reaches the
+store in a commit cycle.
+
+A covariance packet that was admitted before the slot boundary would lose its
+last PRB to that recheck, because the PRB leaves ``slv_irc`` up to about 64
+cycles after its last beat. ``cs_irc_hold`` therefore holds the commit (it
+masks ``ing_commit_ok`` at the top level) from the admission of a covariance
+packet's first beat until its last output beat (``irc_out_last``), and drops
+at a retag. A packet cut short never gives that beat, so the hold also ends
+once ``slv_irc`` has neither taken nor given a beat for
+``SLV_IRC_PRB_CYCLES + 16`` = 80 cycles. The hold is never raised by a plain
+packet, so plain commits keep their timing. A held commit is a deferred
+commit: symbol 0 of the next slot waits for it as it does for a late symbol.
+
+Whitening store
+---------------
+
+``slv_irc_store`` holds one entry of ``SLV_WS_ENTRY_W`` bits per PRB in two
+banks, swapped together with the channel banks at ``tm_commit``. Each bank is
+2 deep x 2 wide ``slv_ram_sp`` of 256 x 256 bits (``fakeram7_256x256``), PRB
+``p`` at address ``p[7:0]`` of depth macro ``p[8]``. The 273 valid bits of
+each bank are flops. A write sets the PRB's valid bit in the write bank, a
+clear drops it, and the swap clears every valid bit of the bank that becomes
+the write bank.
+
+The ingest reads the active bank. ``ws_rd_entry`` and ``ws_rd_valid`` return
+``SLV_WS_RD_LAT`` = 1 cycle after ``ws_rd_en`` and are undefined in other
+cycles. A read in the swap cycle already reads the new active bank. Because
+writes never fall in a swap cycle, the read and the write never address the
+same bank in one cycle.
+
 Bank swap and retag
 -------------------
 
@@ -170,8 +223,9 @@ Interface
      - one row of H, four layers of 16-bit I and Q
    * - ``s_ch_tuser``
      - in
-     - 39
-     - allocation, first tile, noise variance, slot tag, start of packet
+     - 46
+     - allocation, first tile, noise variance, slot tag, start of packet,
+       covariance beat, covariance exponent
    * - ``tm_wr_slot``
      - in
      - 8
@@ -200,6 +254,26 @@ Interface
      - out
      - 1
      - late packet event
+   * - ``host_irc_load_en``, ``host_irc_load_shift``
+     - in
+     - 1, 4
+     - diagonal loading for ``slv_irc``
+   * - ``cs_ws_wr_en``, ``cs_ws_wr_prb``, ``cs_ws_wr_entry``
+     - out
+     - 1, 9, 266
+     - whitening store write
+   * - ``cs_ws_clr_en``, ``cs_ws_clr_prb``
+     - out
+     - 1, 9
+     - whitening store valid-bit clear
+   * - ``cs_ev_irc_floor``, ``cs_ev_cov_misplaced``
+     - out
+     - 1
+     - floored pivot and dropped PRB events from ``slv_irc``
+   * - ``cs_irc_hold``
+     - out
+     - 1
+     - a covariance packet is still inside ``slv_irc``, the commit waits
 
 Figures
 -------
@@ -222,9 +296,11 @@ Figures
    * - fourth beat to valid bit
      - set at the end of the next cycle
      - ``a_valid_rise`` in the checker
-   * - synthesis at the slow corner, layout estimate
-     - 14,924 cells, 2,889 registers and 16 macros, worst slack +7 ps from
-       the normalized variance through the seed table and the first product
+   * - synthesis at the slow corner, layout estimate, with ``slv_irc``
+     - 63,041 cells, 8,459 registers and 16 macros, worst slack +0.1 ps on
+       a path of ``slv_irc`` (``irc_issue_q`` to a product register of
+       ``slv_irc_wcol``); the netlist as written, with ideal clocks, has
+       -651 ps before the layout's repair
      - ``make synth SYNTH_TOP=slv_chan_store``
 
 Verification

@@ -55,7 +55,7 @@ Cycle ``t`` is the issue cycle.
      - ``ing_issue``, ``dsp_cs_rd`` with ``dsp_cs_tile``, credit taken, pointer
        advanced
    * - ``t + 1``
-     - ``ing_tile_y`` captured, ``dsp_ev_tile`` pulse
+     - ``dsp_ev_tile`` pulse
    * - ``t + 2``
      - ``cs_h`` captured
    * - ``t + 3``
@@ -63,7 +63,9 @@ Cycle ``t`` is the issue cycle.
        ``dsp_lane_desc`` (``SLV_LANE_IN_LAT`` = 3)
 
 The lane bus is shared by the three lanes and is only loaded by an issue, so
-it holds its value between starts.
+it holds its value between starts. ``dsp_lane_y`` is ``ing_tile_y`` itself:
+the ingest's RE whitening loads it at the end of ``t + 2``, in place of the two
+registers that the vectors passed here before.
 
 Interface
 ---------
@@ -94,7 +96,7 @@ Interface
    * - ``ing_tile_y``
      - in
      - ``SLV_TILE_Y_W``
-     - the tile's four vectors, valid in ``t + 1``
+     - the tile's four vectors, whitened, valid from ``t + 3``
    * - ``dsp_cs_rd``, ``dsp_cs_tile``
      - out
      - 1, ``SLV_TILE_W``

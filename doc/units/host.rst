@@ -51,7 +51,7 @@ Address decode
 
 The address is decoded in every cycle in which PSEL is high and no access
 completes, which is the setup cycle and any access cycle held by a low PREADY.
-The decode is a one-hot select of 18 register groups and the word index
+The decode is a one-hot select of 19 register groups and the word index
 ``PADDR[9:2]``, both registered. The access cycle then only selects, by the
 registered decode, among values of the current register state, so a read still
 returns the state before the edge that completes it, and PSLVERR is formed
@@ -80,7 +80,7 @@ the edge that ends the cycle after the dropped record's arrival.
 
 Counter STATS_DROPPED adds the number on ``st_ev_drop`` (0 to 3) and holds at
 ``0xFFFFFFFF`` instead of wrapping. Its adder keeps the carry, which selects
-all ones. The other twelve counters wrap.
+all ones. The other fifteen counters wrap.
 
 .. list-table::
    :header-rows: 1
@@ -106,6 +106,45 @@ all ones. The other twelve counters wrap.
    * - STATS_DROPPED
      - ``st_ev_drop_log``
      - ``st_ev_drop_alloc``, ``st_ev_drop_slot``
+   * - IRC_MISMATCH
+     - ``ing_ev_irc_mismatch``
+     - ``ing_ev_irc_alloc``, ``ing_ev_irc_rnti``, ``ing_ev_sym``, ``ing_ev_slot``
+
+Up to nine records can arrive in one cycle, so the log ranks the arrivals with
+four bits.
+
+Interference rejection
+----------------------
+
+Descriptor word 2 bit 28 is the allocation's IRC enable. It is stored in the
+table entry (``SLV_AE_IRC_LSB``), validated with nothing else, and committed
+with the rest of the descriptor, so the ingest's tile check always sees the
+committed value.
+
+IRC_CTRL (``0x080``) is read and write, reset 0. Bits 3:0 hold the load shift
+``m`` and bit 8 enables the diagonal loading of 2^-m times nvar. Each field is
+written under the strobe of its byte lane, and the other bits read as 0. The
+register drives ``host_irc_load_shift`` and ``host_irc_load_en`` to
+``slv_irc`` directly, so a change applies from the next PRB whose
+factorization starts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event pulse
+     - Counter
+     - IRQ_STATUS bit
+   * - ``ev_pulse[9]``, floored pivot (``cs_ev_irc_floor``)
+     - 13, IRC_FLOOR
+     - 11
+   * - ``ev_pulse[10]``, IRC tile check failed (``ing_ev_irc_mismatch``)
+     - 14, IRC_MISMATCH
+     - 12
+   * - ``ev_pulse[11]``, PRB dropped for its covariance (``cs_ev_cov_misplaced``)
+     - 15, COV_MISPLACED
+     - 13
+
+The three interrupt bits are masked by IRQ_MASK like the others.
 
 Event log
 ---------
@@ -231,6 +270,14 @@ Interface
      - in
      - 1, 4, 8
      - STATS_DROPPED record to log, one cycle after its condition
+   * - ``ing_ev_irc_alloc``, ``ing_ev_irc_rnti``
+     - in
+     - 4, 16
+     - IRC_MISMATCH record fields
+   * - ``host_irc_load_en``, ``host_irc_load_shift``
+     - out
+     - 1, 4
+     - IRC_CTRL fields
    * - ``irq``
      - out
      - 1

@@ -75,7 +75,66 @@ waits for the descriptor. The bound checker asserts this.
 The descriptor copies rnti, layers, mod, scale and deadline from the table
 entry, takes nrec from the lookup, slot from ``tm_act_slot`` and time from
 the symbol's timestamp. ``erase`` is set when the channel tile is invalid or
-the tile belongs to the rest of an early-ended symbol.
+the tile belongs to the rest of an early-ended symbol, or when the tile fails
+the IRC tile check below.
+
+RE whitening
+------------
+
+Every RE of a symbol passes ``slv_irc_whiten``, a pipeline of two register
+stages behind the beat register: the 32 exact products of the PRB's whitening
+matrix with the RE, then the sums, the rounding and the saturation given in
+the specification's chapter on interference rejection (section Whitening
+products). A PRB whose whitening store entry is not valid passes its REs
+unchanged through the same registers. Vectors 0 to 2 of a tile are held as
+they leave the pipeline, and vector 3 joins them in ``ing_tile_y`` in cycle
+``t+2``, so the lane starts in cycle ``t+3`` as before and the tile latency
+does not change. Vectors outside the valid mask are zeroed there.
+
+The ingest reads the whitening store ahead of the REs. With a PRB's first RE
+it reads the next PRB's entry, which is back 11 beats before it is needed.
+Between symbols and with the last beat of a symbol it reads PRB 0 in every
+cycle, and a symbol's first RE takes PRB 0 from the read of the cycle before.
+A read in the commit cycle already sees the bank that the commit makes active,
+so a symbol 0 accepted in the cycle after the commit gets the new slot's
+entry. The entry (W, e, valid bit and allocation index) is loaded with the
+PRB's first RE and travels with its REs, so a bank swap never meets REs in
+flight.
+
+IRC tile check
+--------------
+
+When the descriptor is assembled (cycle 2 of the tile pipeline), the entry of
+the tile's PRB is compared with the committed descriptor: the entry that came
+with the PRB's first RE, or the prefetched entry when that RE has not arrived
+yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Descriptor IRC bit
+     - Entry
+     - Result
+   * - set
+     - valid and written by this allocation index
+     - IRC tile
+   * - set
+     - not valid, or written by another index
+     - mismatch
+   * - clear
+     - not valid
+     - plain tile
+   * - clear
+     - valid
+     - mismatch
+
+A mismatch sets the tile's erase bit, and ``ing_ev_irc_mismatch`` is high one
+cycle after the tile's issue with ``ing_ev_irc_alloc``, ``ing_ev_irc_rnti``,
+``ing_ev_sym`` and ``ing_ev_slot`` for the event record. The check is made for
+every tile with data, whatever its channel valid bit, and not for the erased
+tiles that an early end issues. The descriptor of a tile whose allocation has
+IRC on carries the IRC bit, the entry's e and the noise reciprocal 2^(-2e)
+(mantissa ``0x8000``, exponent ``-2e``) in place of the channel store's.
 
 Issue
 -----
@@ -84,7 +143,9 @@ Issue
 data it is the handshake cycle of the tile's fourth beat (subcarrier ``4t+3``,
 also when that subcarrier is padding). For an erased tile after an early end
 it is a cycle with no beat, in which ``dsp_can_issue`` is high. ``ing_tile_y``
-is registered and valid from cycle ``t+1`` until the next issue. Vector ``v``
+is registered at the end of cycle ``t+2``, as the tile's last RE leaves the
+whitening stages, and is valid from cycle ``t+3``, the lane's first cycle,
+until two cycles after the next issue. Vector ``v``
 of antenna ``a`` is at bits ``(v*4+a)*32``. Erased tiles after an early end
 carry zero vectors. ``ing_ev_erased`` is high one cycle after the issue of
 every tile whose erase bit is set.
@@ -215,7 +276,7 @@ Interface
      - timestamp lookup
    * - ``host_act_table``
      - in
-     - 16 x 87
+     - 16 x 88
      - active allocation table
    * - ``ing_cs_tile``, ``ing_cs_alloc``
      - out
@@ -227,7 +288,7 @@ Interface
      - channel lookup result, one cycle later
    * - ``ing_tile_desc``
      - out
-     - 164
+     - 203
      - descriptor of the next tile
    * - ``dsp_can_issue``
      - in
@@ -240,7 +301,19 @@ Interface
    * - ``ing_tile_y``
      - out
      - 512
-     - the tile's four vectors, from the cycle after the issue
+     - the tile's four vectors, whitened, from the third cycle after the issue
+   * - ``ws_rd_en``, ``ws_rd_prb``
+     - out
+     - 1, 9
+     - whitening store read of the active bank
+   * - ``ws_rd_entry``, ``ws_rd_valid``
+     - in
+     - 266, 1
+     - entry and valid bit, one cycle after the read
+   * - ``ing_ev_irc_mismatch``, ``ing_ev_irc_alloc``, ``ing_ev_irc_rnti``
+     - out
+     - 1, 4, 16
+     - IRC tile check event and its record fields
    * - ``ing_ev_tlast_missing``, ``ing_ev_early_end``,
        ``ing_ev_sym_seq``, ``ing_ev_erased``
      - out
@@ -260,14 +333,17 @@ Figures
      - 0 cycles (same cycle)
      - ``full_band_rate``
    * - ``ing_issue`` to ``ing_tile_y``
-     - 1 cycle
+     - 3 cycles
      - every test
    * - 273-PRB symbol at 8-cycle issue spacing, first beat to last issue
      - 6,547 cycles (819 tiles, 3 + 8 x 818)
      - ``full_band_rate``
-   * - synthesis at the slow corner, layout estimate
-     - 6,361 cells, 1,510 registers, worst slack +40 ps on the port path
-       from ``s_re_tuser`` to ``ing_issue``, +855 ps between registers
+   * - synthesis at the slow corner, layout estimate, with the RE whitening
+     - 24,267 cells, 3,526 registers, worst slack +52 ps on the product
+       stage of ``slv_irc_whiten`` (16 x 16 bit products); the netlist as
+       written, with ideal clocks, has -150 ps on the late-input path from
+       ``tm_cycle_ts`` and -131 ps on the product stage before the layout's
+       repair
      - ``make synth SYNTH_TOP=slv_ingest``
 
 Verification

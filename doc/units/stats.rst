@@ -67,7 +67,7 @@ SLV_ST_Q_LAT``, with ``SLV_ST_Q_LAT`` = 15 cycles from the candidate window of
 vector 3 to the record. With the current latencies it is 188 cycles. The
 field positions are held in ``rtl/include/slv_stats.vh``.
 
-.. list-table:: Record, ``SLV_ST_REC_W`` = 767 bits
+.. list-table:: Record, ``SLV_ST_REC_W`` = 774 bits
    :header-rows: 1
 
    * - Field
@@ -101,6 +101,12 @@ field positions are held in ``rtl/include/slv_stats.vh``.
    * - sig
      - ``[766:447]``
      - signal energy of row ``i`` at ``447 + 40i``, 40 bits unsigned
+   * - irc
+     - ``[767]``
+     - IRC tile, from the descriptor
+   * - wexp
+     - ``[773:768]``
+     - the tile's whitening exponent ``e``, 6 bits signed, 0 for a plain tile
 
 Sorted real position ``j`` is tree level ``j + 1`` and row ``j`` of R. Original
 real column ``2l`` is the in-phase and ``2l + 1`` the quadrature column of layer
@@ -129,7 +135,7 @@ layer ``l``:
      - Width
      - Largest value in one slot
    * - ``R2``
-     - ``r_(j,j)^2 + r_(k,k)^2``
+     - ``w(r_(j,j)^2) + w(r_(k,k)^2)``
      - 45
      - 2 x 32767^2 x 11466 < 2^44.49
    * - ``RES``
@@ -143,6 +149,16 @@ layer ``l``:
 
 Layers at or above the allocation's layer count take the idle positions, whose
 energies are 0 and whose R2 sums are never published.
+
+For a plain record ``w(v) = v``, so plain allocations accumulate exactly the
+squares. An IRC record's noise has variance 2^(2e), so its squares are weighted
+by its own 2^(-2e) before they are summed, with an offset of 2^-12 that keeps
+the shift from being negative: ``w(v) = floor((v + 2^(s-1)) / 2^s)`` with
+``s = 2e + 12``, and ``w(v) = v`` for ``s = 0``. For ``-2e`` in [-2, 12], ``s``
+lies in [0, 14]. A value of ``s`` outside [0, 15] is clamped to that range.
+The rounding adds bit ``s - 1`` of ``v`` to ``v >> s`` in the same sum, so
+the accumulator pipeline keeps its stages. ``w(v) <= v``, so the widths above
+still hold. The energy sums of the EVM are not weighted.
 
 Per allocation, each set also holds:
 
@@ -161,7 +177,8 @@ Per allocation, each set also holds:
    * - nrec
      - 22
      - nrec of the last accumulated record that is not erased, of the highest
-       lane when several arrive in one cycle
+       lane when several arrive in one cycle, or 2^12 (``0x0C8000``) when that
+       record is an IRC record
 
 The largest allocation (273 PRB, 14 symbols) has 819 x 14 = 11,466 tiles in a
 slot, and every tile gives exactly one record, so no accumulator and no count
@@ -269,8 +286,10 @@ levels and the allocation's tiles, times the noise reciprocal:
 
 ``SINR = R2 / (2 x tiles) / 2^14 x M / 2^15 x 2^E``
 
-where ``M`` and ``E`` are the mantissa and exponent of the set's nrec. It is
-formed in three steps:
+where ``M`` and ``E`` are the mantissa and exponent of the set's nrec. For an
+IRC allocation the nrec is 2^12, which undoes the offset of the weighted
+squares, so the SINR is the mean of ``r^2 2^(-2e)``, each tile with its own
+``e``, which is the post-IRC SINR. It is formed in three steps:
 
 1. ``(mq, xq) = q(R2, tiles)``.
 2. ``P = mq x M`` (32 bits). With ``n`` the position of the leading one of

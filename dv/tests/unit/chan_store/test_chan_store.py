@@ -438,6 +438,7 @@ def test_chan_store():
     rtl = slv_runner.RTL
     sources = [
         rtl / "front" / "slv_chan_store.v",
+        *sorted((rtl / "front").glob("slv_irc*.v")),
         rtl / "front" / "slv_nrec.v",
         rtl / "front" / "slv_chan_nrec_seed.v",
         rtl / "common" / "slv_ram_sp.v",

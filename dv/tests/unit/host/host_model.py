@@ -48,6 +48,7 @@ FIELDS = [
     ("dmrs_mode", 2, P["SLV_D2_DMRS_MODE_LSB"], 1, P["SLV_AE_DMRS_MODE_LSB"]),
     ("layers", 2, P["SLV_D2_LAYERS_LSB"], 3, P["SLV_AE_LAYERS_LSB"]),
     ("mod", 2, P["SLV_D2_MOD_LSB"], 2, P["SLV_AE_MOD_LSB"]),
+    ("irc", 2, P["SLV_D2_IRC"], 1, P["SLV_AE_IRC_LSB"]),
     ("scale", 3, P["SLV_D3_SCALE_LSB"], 8, P["SLV_AE_SCALE_LSB"]),
     ("deadline", 3, P["SLV_D3_DEADLINE_LSB"], 16, P["SLV_AE_DEADLINE_LSB"]),
 ]
@@ -64,6 +65,9 @@ EVENT_COUNTER = {
     P["SLV_EV_TILE_ISSUED"]: P["SLV_CNT_TILE_ISSUED"],
     P["SLV_EV_LATE_INPUT"]: P["SLV_CNT_LATE_INPUT"],
     P["SLV_EV_LATE_OUTPUT"]: P["SLV_CNT_LATE_OUTPUT"],
+    P["SLV_EV_IRC_FLOOR"]: P["SLV_CNT_IRC_FLOOR"],
+    P["SLV_EV_IRC_MISMATCH"]: P["SLV_CNT_IRC_MISMATCH"],
+    P["SLV_EV_COV_MISPLACED"]: P["SLV_CNT_COV_MISPLACED"],
 }
 EVENT_IRQ = {
     P["SLV_EV_SLOT_SKIPPED"]: P["SLV_IRQ_SLOT_SKIPPED"],
@@ -74,6 +78,9 @@ EVENT_IRQ = {
     P["SLV_EV_ERASED_TILE"]: P["SLV_IRQ_ERASED_TILE"],
     P["SLV_EV_LATE_INPUT"]: P["SLV_IRQ_LATE_INPUT"],
     P["SLV_EV_LATE_OUTPUT"]: P["SLV_IRQ_LATE_OUTPUT"],
+    P["SLV_EV_IRC_FLOOR"]: P["SLV_IRQ_IRC_FLOOR"],
+    P["SLV_EV_IRC_MISMATCH"]: P["SLV_IRQ_IRC_MISMATCH"],
+    P["SLV_EV_COV_MISPLACED"]: P["SLV_IRQ_COV_MISPLACED"],
 }
 
 # logged kinds: event pulse, kind, cycles from the condition to the pulse, fields taken from the inputs
@@ -88,6 +95,8 @@ LOGGED = [
      dict(sym="ing_ev_sym", slot="ing_ev_slot")),
     (P["SLV_EV_EARLY_END"], P["SLV_LOG_EARLY_END"], P["SLV_EV_LAT"], dict(sym="ing_ev_sym", slot="ing_ev_slot")),
     (P["SLV_EV_SYM_SEQ"], P["SLV_LOG_SYM_SEQ"], P["SLV_EV_LAT"], dict(sym="ing_ev_sym", slot="ing_ev_slot")),
+    (P["SLV_EV_IRC_MISMATCH"], P["SLV_LOG_IRC_MISMATCH"], P["SLV_EV_LAT"],
+     dict(alloc="ing_ev_irc_alloc", rnti="ing_ev_irc_rnti", sym="ing_ev_sym", slot="ing_ev_slot")),
 ]
 
 # the statistics unit's record comes on st_ev_drop_log rather than on an event pulse
@@ -96,7 +105,7 @@ DROP_LOGGED = (P["SLV_LOG_STATS_DROPPED"], P["SLV_EV_LAT"], dict(alloc="st_ev_dr
 # record fields that the host takes from other units, with their widths
 EVENT_FIELDS = dict(ing_ev_li_cause=1, ing_ev_li_sym=4, ing_ev_li_slot=8, out_ev_alloc=4, out_ev_rnti=16,
                     out_ev_slot=8, out_ev_sym=4, cs_ev_alloc=4, cs_ev_slot=8, ing_ev_sym=4, ing_ev_slot=8,
-                    st_ev_drop_alloc=4, st_ev_drop_slot=8)
+                    st_ev_drop_alloc=4, st_ev_drop_slot=8, ing_ev_irc_alloc=4, ing_ev_irc_rnti=16)
 DROP_MAX = (1 << P["SLV_EV_DROP_W"]) - 1
 
 
@@ -168,6 +177,7 @@ class HostModel:
         self.slot_load = 0
         self.slot_value = 0
         self.in_deadline = P["SLV_IN_DEADLINE_RESET"]
+        self.irc_ctrl = 0
         self.log = []
         self.log_lost = 0
         self.st_ack = 0
@@ -193,6 +203,7 @@ class HostModel:
             P["SLV_REG_IRQ_MASK"]: "irq_mask",
             P["SLV_REG_CNT_CLEAR"]: "cnt_clear",
             P["SLV_REG_IN_DEADLINE"]: "in_deadline",
+            P["SLV_REG_IRC_CTRL"]: "irc_ctrl",
             P["SLV_REG_EVLOG_STATUS"]: "evlog_status",
             P["SLV_REG_STATS_STATUS"]: "stats_status",
             P["SLV_REG_STATS_ACK"]: "stats_ack",
@@ -247,6 +258,8 @@ class HostModel:
             return 0
         if kind == "in_deadline":
             return self.in_deadline
+        if kind == "irc_ctrl":
+            return self.irc_ctrl
         if kind == "evlog_status":
             return len(self.log) << P["SLV_ELS_LEVEL_LSB"] | self.log_lost << P["SLV_ELS_LOST"]
         if kind == "evlog_data":
@@ -391,6 +404,9 @@ class HostModel:
             self.alloc_count = self.merge(self.alloc_count, data, strb)
         if kind == "in_deadline":
             self.in_deadline = self.merge(self.in_deadline, data, strb) & ((1 << P["SLV_IN_DEADLINE_W"]) - 1)
+        if kind == "irc_ctrl":
+            fields = ((1 << P["SLV_IRC_LOAD_SHIFT_W"]) - 1) << P["SLV_IC_LOAD_SHIFT_LSB"] | 1 << P["SLV_IC_LOAD_EN"]
+            self.irc_ctrl = self.merge(self.irc_ctrl, data, strb) & fields
         self.slot_load = int(kind == "slot_next" and byte0)
         if self.slot_load:
             self.slot_value = data & 0xFF

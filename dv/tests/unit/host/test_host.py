@@ -28,7 +28,7 @@ HEADER = Path(__file__).resolve().parents[4] / "sw" / "slv_regs.h"
 TIME_START = 0x0000_00AB_FFFF_FFF0
 
 # unmapped byte addresses sampled from every hole of the map
-HOLE_ADDRESSES = [0x074, 0x078, 0x07C, 0x0A0, 0x0FC, 0x800, 0x804, 0xC00, 0xFFC]
+HOLE_ADDRESSES = [0x084, 0x088, 0x0A0, 0x0FC, 0x800, 0x804, 0xC00, 0xFFC]
 MISALIGNED_ADDRESSES = [0x001, 0x002, 0x003, 0x005, 0x022, 0x031, 0x03F, 0x041, 0x102, 0x1FF, 0x203, 0x301,
                         0x401, 0x7FE]
 REGISTER_ADDRESSES = ["SLV_REG_ID", "SLV_REG_SLOT_NEXT", "SLV_REG_ALLOC_COUNT", "SLV_REG_ARM", "SLV_REG_STATUS",
@@ -318,6 +318,14 @@ async def host_port_enable(dut):
     await bench.read(P["SLV_REG_IRQ_MASK"])
 
 
+def event_counter(event):
+    """Counter index of an event pulse: the counter of the same name."""
+    names = [name for name, value in P.items() if name.startswith("SLV_EV_") and value == event
+             and "SLV_CNT_" + name[len("SLV_EV_"):] in P]
+    assert len(names) == 1, f"event {event} names {names}"
+    return P["SLV_CNT_" + names[0][len("SLV_EV_"):]]
+
+
 @cocotb.test()
 async def host_counter_and_irq_races(dut):
     """Counter reads, clears and W1C in the cycle of an event, and irq masking."""
@@ -328,14 +336,15 @@ async def host_counter_and_irq_races(dut):
 
     await bench.write(P["SLV_REG_IRQ_MASK"], ALL_IRQ)
     for event in range(P["SLV_EV_NUM"]):
-        counter = P["SLV_REG_CNT_BASE"] + 4 * (event + 1)
+        index = event_counter(event)
+        counter = P["SLV_REG_CNT_BASE"] + 4 * index
         await bench.idle(1, events=1 << event)
         await bench.idle(1, events=1 << event)
         # read in the cycle of an increment returns the old value
         result = await bench.read(counter, events=1 << event)
         assert result[1] == 2
         # clear in the cycle of an increment leaves one
-        await bench.write(P["SLV_REG_CNT_CLEAR"], 1 << (event + 1), events=1 << event)
+        await bench.write(P["SLV_REG_CNT_CLEAR"], 1 << index, events=1 << event)
         result = await bench.read(counter)
         assert result[1] == 1
 

@@ -35,6 +35,7 @@ CYCLE_START = (1 << 32) - 3000
 CYCLE_MOD = 1 << 32
 IN_DEADLINE_RESET = 0xFFFF
 ISSUE_SPACING = 8
+Y_LAT = 3
 LATE_INPUT_LAT = read_localparams("slv_params.vh", "slv_events.vh")["SLV_EV_LI_LAT"]
 
 # symbols that meet every start, end and dmrs case of the shapes table
@@ -89,7 +90,7 @@ class IngestBench:
         self.accepted = 0
         self.accept_cycles = []
         self.issues = []
-        self.y_pending = None
+        self.y_pending = []
         self.events = dict(tlast_missing=0, early_end=0, sym_seq=0, erased=0)
         self.late_inputs = []
         self.framing = []
@@ -176,6 +177,9 @@ class IngestBench:
             invalid = self.act_ctx is not None and tile in self.act_ctx.invalid_tiles
             dut.cs_tile_valid.value = int(not invalid)
             dut.cs_nrec.value = nrec_for(alloc)
+            # plain allocations only: every whitening store entry reads as not valid
+            dut.ws_rd_entry.value = 0
+            dut.ws_rd_valid.value = 0
 
             # dispatcher
             can = (not self.hold_low and self.since_issue + 1 >= self.spacing
@@ -239,14 +243,14 @@ class IngestBench:
             if valid and ready:
                 self.accept_cycles.append(cycle)
                 self.accepted += 1
-            if self.y_pending is not None:
-                self.y_pending["y"] = int(dut.ing_tile_y.value)
-                self.y_pending = None
+            # the vectors leave the whitening stages in the lane's first cycle, three after the issue
+            while self.y_pending and self.y_pending[0][0] == cycle:
+                self.y_pending.pop(0)[1]["y"] = int(dut.ing_tile_y.value)
             self.since_issue += 1
             if int(dut.ing_issue.value):
                 record = dict(desc=unpack_desc(int(dut.ing_tile_desc.value)), cycle=cycle)
                 self.issues.append(record)
-                self.y_pending = record
+                self.y_pending.append((cycle + Y_LAT, record))
                 self.since_issue = 0
             for name in self.events:
                 self.events[name] += int(getattr(dut, "ing_ev_" + name).value)
@@ -758,6 +762,6 @@ async def late_input_events(dut):
 
 def test_ingest():
     rtl = slv_runner.RTL
-    slv_runner.run("ingest", "slv_ingest", "test_ingest", Path(__file__).parent, [rtl / "front" / "slv_ingest.v"],
+    slv_runner.run("ingest", "slv_ingest", "test_ingest", Path(__file__).parent, [rtl / "front" / "slv_ingest.v", rtl / "front" / "slv_irc_whiten.v"],
                    SEED_INGEST_BUILD, extra_sources=[rtl / "checkers" / "slv_ingest_chk.sv"],
                    testcase=os.environ.get("SLV_TESTCASE"))

@@ -14,6 +14,8 @@ VAL_SAT = (31 << 16) | 0xFFFF
 WORDS = 16
 LEVELS = 8
 COLUMN_W = 3
+WEXP_W = STATS["SLV_WEXP_W"]
+IRC_NREC = (STATS["SLV_ST_IRC_BIAS"] << 16) | (1 << 15)
 
 
 def q_norm(n, d):
@@ -68,9 +70,23 @@ def field(word, lsb, width):
     return (word >> lsb) & ((1 << width) - 1)
 
 
-def pack_record(alloc, slot, perm, vmask, erase, nrec, rdiag, res, sig):
+def signed_field(value, width):
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def irc_weight(square, wexp):
+    """An IRC tile's square times 2^(-2e - 12), rounded half up; the shift is held to [0, 15]."""
+    shift = min(max(2 * wexp + STATS["SLV_ST_IRC_BIAS"], 0), (1 << STATS["SLV_ST_SHIFT_W"]) - 1)
+    if shift == 0:
+        return square
+    return (square + (1 << (shift - 1))) >> shift
+
+
+def pack_record(alloc, slot, perm, vmask, erase, nrec, rdiag, res, sig, irc=0, wexp=0):
     """Record word from its fields; perm lists the original real column of sorted real positions 0 to 7."""
     word = alloc << STATS["SLV_ST_ALLOC_LSB"]
+    word |= irc << STATS["SLV_ST_IRC_LSB"]
+    word |= (wexp & ((1 << WEXP_W) - 1)) << STATS["SLV_ST_WEXP_LSB"]
     word |= slot << STATS["SLV_ST_SLOT_LSB"]
     word |= sum(column << (COLUMN_W * j) for j, column in enumerate(perm)) << STATS["SLV_ST_PERM_LSB"]
     word |= vmask << STATS["SLV_ST_VMASK_LSB"]
@@ -95,6 +111,8 @@ def unpack_record(word):
         "vmask": field(word, STATS["SLV_ST_VMASK_LSB"], 4),
         "erase": field(word, STATS["SLV_ST_ERASE_LSB"], 1),
         "nrec": field(word, STATS["SLV_ST_NREC_LSB"], 22),
+        "irc": field(word, STATS["SLV_ST_IRC_LSB"], 1),
+        "wexp": signed_field(field(word, STATS["SLV_ST_WEXP_LSB"], WEXP_W), WEXP_W),
         "rdiag": [signed16(field(word, STATS["SLV_ST_RDIAG_LSB"] + 16 * i, 16)) for i in range(8)],
         "res": [field(word, STATS["SLV_ST_RES_LSB"] + STATS["SLV_ST_RES_W"] * i, STATS["SLV_ST_RES_W"])
                 for i in range(8)],
@@ -227,11 +245,12 @@ class StatsModel:
                 st.erased[a] += 1
                 continue
             st.tiles[a] += 1
-            st.nrec[a] = rec["nrec"]
+            st.nrec[a] = IRC_NREC if rec["irc"] else rec["nrec"]
             # a layer's two real columns may sit at any two levels
             for j in range(LEVELS):
                 entry = st.acc[a][rec["perm"][j] // 2]
-                entry[0] += rec["rdiag"][j] ** 2
+                square = rec["rdiag"][j] ** 2
+                entry[0] += irc_weight(square, rec["wexp"]) if rec["irc"] else square
                 entry[1] += rec["res"][j]
                 entry[2] += rec["sig"][j]
 

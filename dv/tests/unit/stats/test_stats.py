@@ -15,6 +15,7 @@ SEED_STATS_RELEASE = 5403
 SEED_STATS_RESET = 5404
 SEED_STATS_REAL_PERM = 5405
 SEED_STATS_DROPPED = 5406
+SEED_STATS_IRC = 5407
 
 RTL_DIR = slv_runner.RTL
 STATS_SOURCES = ("stats/slv_stats.v", "stats/slv_stats_acc.v", "stats/slv_stats_div.v", "stats/slv_stats_form.v",
@@ -40,7 +41,8 @@ def nrec_code(mant, exp):
     return ((exp & 0x3F) << 16) | mant
 
 
-def make_record(rng, alloc, slot, layers=4, perm=IDENTITY, erase=0, nrec=None, vmask=0xF, full_scale=False):
+def make_record(rng, alloc, slot, layers=4, perm=IDENTITY, erase=0, nrec=None, vmask=0xF, full_scale=False,
+                irc=0, wexp=0):
     """Record of a tile as the lane forms it: rows of idle positions carry zeros."""
     rows = 2 * layers
     rdiag = [int(rng.integers(0, 32768 if full_scale else 3000)) if i < rows else 0 for i in range(8)]
@@ -50,7 +52,7 @@ def make_record(rng, alloc, slot, layers=4, perm=IDENTITY, erase=0, nrec=None, v
     sig = [int(rng.integers(0, sig_max + 1)) if i < rows else 0 for i in range(8)]
     if nrec is None:
         nrec = nrec_code(int(rng.integers(1 << 15, 1 << 16)), int(rng.integers(-4, 8)))
-    word = sm.pack_record(alloc, slot, list(perm), vmask, erase, nrec, rdiag, res, sig)
+    word = sm.pack_record(alloc, slot, list(perm), vmask, erase, nrec, rdiag, res, sig, irc=irc, wexp=wexp)
     return word
 
 
@@ -427,6 +429,43 @@ async def stats_real_permutations(dut):
     by_column = layer_r2(sched, 0, lambda perm, j: perm[j] // 2)
     by_pair = layer_r2(sched, 0, lambda perm, j: perm[j - j % 2] // 2)
     assert by_column != by_pair, "the permutations do not tell real columns from layer pairs"
+
+
+@cocotb.test()
+async def stats_irc_weighting(dut):
+    """IRC records with every exponent of the whitening range next to plain records, full scale."""
+    rng = np.random.default_rng(SEED_STATS_IRC)
+    await start(dut)
+    sched = Schedule()
+    slot = 9
+    nrec = nrec_code(0xC000, -2)
+    exponents = list(range(-6, 2)) + [-8, 3]
+    cycle = 20
+    for n in range(60):
+        for lane in range(3):
+            if (n + lane) % 3:
+                wexp = exponents[(n + lane) % len(exponents)]
+                record = make_record(rng, 0, slot, 2, IDENTITY, nrec=sm_irc_nrec(wexp), full_scale=True,
+                                     irc=1, wexp=wexp)
+            else:
+                record = make_record(rng, 1, slot, 3, IDENTITY, nrec=nrec, full_scale=n % 2 == 0)
+            sched.record(cycle + 3 * lane, lane, record)
+        cycle += 24
+    table_word, table = make_table(rng, {0: (0x0900, 2), 1: (0x0901, 3)})
+    commit = cycle + 40
+    sched.commit(commit, slot, table_word, table)
+    stats = {}
+    await run(dut, sched, rng, commit + PUBLISH_AFTER + 20, stats)
+
+    assert stats["publish"] == [commit + PUBLISH_AFTER], stats["publish"]
+    page = stats["pages"][0]
+    for alloc, layers in ((0, 2), (1, 3)):
+        assert nonzero_figures(page, alloc, layers), f"allocation {alloc} lacks a figure"
+
+
+def sm_irc_nrec(wexp):
+    """Noise reciprocal field of an IRC tile, 2^(-2e)."""
+    return nrec_code(0x8000, -2 * wexp)
 
 
 def test_stats():
