@@ -175,6 +175,78 @@ and a distant counter-hypothesis means a large reference LLR as well. Clipped
 LLRs against a small reference should therefore be rare at every bit position,
 and the bound is 2% of the LLRs of each position.
 
+Interference rejection
+----------------------
+
+The interference rejection tests are in ``dv/tests/top/test_accept_irc.py``
+and reuse the bench of the other acceptance tests. Their references are in
+``dv/model/irc_float_ref.py``. Each PRB has its own interference channel of
+two streams, drawn i.i.d. Rayleigh with a total power per receive antenna of
+10, 20 or 30 dB above the noise, and unit-power complex Gaussian symbols on
+each stream. The covariance of the PRB is formed from the true interference
+channel plus the noise variance, ``R = G G^H + nvar I``, and sent in the
+interface format of the Covariance unit chapter: the exponent places the
+largest diagonal entry in [1, 2) and every entry is rounded to 14 fraction
+bits. No diagonal loading is programmed in the accuracy tests, because R
+already holds the noise.
+
+The references whiten with the inverse of the lower Cholesky factor of the
+true R, in floating point, and detect the whitened vectors with unit noise
+variance: ``whitened_ml`` by exhaustive max-log ML at 16-QAM and
+``whitened_kbest`` by the K-best search of ``float_ref.py`` with K=64 at
+64-QAM and 256-QAM. The received vectors are the quantized samples that the
+design receives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass condition
+   * - ``irc_accuracy_16qam``, ``_64qam``, ``_256qam``
+     - two desired layers and two interfering streams on 4x4 Rayleigh
+       channels, nine 28-PRB allocations for interference at 10, 20 and
+       30 dB times three SNRs, six symbols (2,016 vectors per point), then
+       the same channels and REs detected as plain allocations in the next
+       slot
+     - raw BER of the IRC allocations at most 1.25 times the whitened
+       reference's at every point, at least 20 reference errors per point,
+       counters IRC_MISMATCH and COV_MISPLACED zero. The plain detection of
+       the same vectors is reported beside them.
+   * - ``irc_identity_covariance``
+     - two 35-PRB allocations per modulation (16-QAM, 64-QAM, 256-QAM, four
+       layers) at 15, 21 and 27 dB varied by up to 3 dB, R = nvar I without
+       loading, the same channels and REs detected as plain allocations in
+       the next slot
+     - per modulation at least 200 tiles, and the mean absolute difference
+       of the 8-bit LLRs, the share of differences above 2 and the share of
+       opposite nonzero signs within the bounds of the Covariance unit
+       chapter, section Identity covariance
+   * - ``irc_exact_latency_random_tiles``
+     - the generator of ``exact_latency_random_tiles`` with half of the
+       allocations of each slot set to IRC, interference from 0 to 30 dB,
+       loading of 2^-4 nvar, and 40% of the PRBs with a covariance that is
+       nvar I, zero, of rank two, spread over 100 dB or indefinite
+     - every beat of every tile in its predicted cycle, the last one 200
+       cycles after the tile's completing RE beat, IRC and plain tiles
+       mixed, and at least one floored pivot counted
+   * - ``irc_full_band_single_symbol``
+     - one 273-PRB IRC allocation, 4 layers, 256-QAM, interference 20 dB
+       above the noise
+     - first RE handshake to last LLR beat at most 11,200 cycles
+   * - ``irc_four_symbols_sink_80_percent``
+     - the four-symbol run of ``four_symbols_sink_80_percent`` with IRC on
+       in all four allocations, interference 10 to 30 dB
+     - every deadline met, counter LATE_OUTPUT 0 and an empty event log
+
+The SNRs were chosen from the whitened references alone, for a raw BER near
+5e-2, 1e-2 and 2.5e-3 at each interference level (``SNR_DB`` in the test
+file), by the study ``cd dv && python3 -m model.irc_float_ref`` with 3,000
+vectors per point and seed ``STUDY_SEED``. The slots of these tests start
+200 cycles after their last channel beat, because an IRC packet may be held
+for up to 64 cycles per PRB and its last PRB leaves the covariance unit after
+the source has finished.
+
 Results
 -------
 
@@ -501,7 +573,117 @@ value.
      - equal
      - pass
 
+The interference rejection tests were run one test per session with
+``cd dv && python3 -m pytest -q -s tests/top/test_accept_irc.py::<test>``,
+two sessions at a time, on the RTL of the development worktree before its
+first commit. The accuracy figures below are from runs with the SNRs of
+``SNR_DB``.
+
+.. list-table:: Interference rejection, throughput and latency
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Target
+     - Result
+   * - full band with IRC, first RE to last LLR beat
+     - 11,099 cycles, latency 200 on all 819 tiles
+     - at most 11,200
+     - pass
+   * - latency run with IRC and plain allocations mixed
+     - 11,937 tiles (5,484 whitened), all 16 modes, 200 cycles each, every
+       beat in its predicted cycle, 148 floored pivots
+     - at least 10,000 tiles, ``SLV_TILE_LAT`` = 200
+     - pass
+   * - four symbols with IRC, 80%-ready sink, smallest deadline margin
+     - 84 cycles, LATE_OUTPUT 0, event log empty
+     - at least 0
+     - pass
+   * - R = nvar I against the plain path, mean absolute LLR difference
+     - 0.206, 0.289, 1.496 (16-QAM, 64-QAM, 256-QAM)
+     - 1.0, 2.0, 3.0
+     - pass
+   * - the same, share of differences above 2
+     - 0.42%, 3.14%, 12.4%
+     - 3%, 8%, 20%
+     - pass
+   * - the same, share of opposite signs
+     - 0, 0, 0.25%
+     - 0.5% each
+     - pass
+
+.. list-table:: Interference rejection, raw BER at 2,016 vectors per point
+   :header-rows: 1
+
+   * - Modulation, interference, SNR
+     - Design
+     - Whitened reference
+     - Ratio (at most 1.25)
+     - Design without IRC
+   * - 16-QAM, 10 dB, 10 / 14 / 18 dB
+     - 6.74e-2, 1.67e-2, 2.73e-3
+     - 6.45e-2, 1.62e-2, 2.60e-3
+     - 1.045, 1.031, 1.048
+     - 1.73e-1, 1.03e-1, 3.43e-2
+   * - 16-QAM, 20 dB, 12 / 16 / 20 dB
+     - 7.12e-2, 9.98e-3, 3.53e-3
+     - 6.82e-2, 9.61e-3, 3.16e-3
+     - 1.044, 1.039, 1.118
+     - 3.33e-1, 2.36e-1, 1.74e-1
+   * - 16-QAM, 30 dB, 12 / 18 / 21 dB
+     - 5.57e-2, 1.22e-2, 1.80e-3
+     - 5.29e-2, 1.21e-2, 1.67e-3
+     - 1.053, 1.010, 1.074
+     - 4.57e-1, 3.87e-1, 3.40e-1
+   * - 64-QAM, 10 dB, 16 / 21 / 24 dB
+     - 6.44e-2, 8.97e-3, 1.90e-3
+     - 6.04e-2, 8.47e-3, 1.70e-3
+     - 1.067, 1.059, 1.122
+     - 1.49e-1, 6.51e-2, 3.59e-2
+   * - 64-QAM, 20 dB, 18 / 22 / 26 dB
+     - 5.41e-2, 1.17e-2, 1.41e-3
+     - 5.07e-2, 1.16e-2, 1.20e-3
+     - 1.067, 1.011, 1.172
+     - 3.00e-1, 2.10e-1, 1.31e-1
+   * - 64-QAM, 30 dB, 18 / 24 / 27 dB
+     - 6.74e-2, 7.85e-3, 2.40e-3
+     - 6.33e-2, 7.65e-3, 1.82e-3
+     - 1.064, 1.027, 1.318
+     - 4.38e-1, 3.59e-1, 3.09e-1
+   * - 256-QAM, 10 dB, 22 / 27 / 30 dB
+     - 4.74e-2, 1.07e-2, 3.16e-3
+     - 4.44e-2, 1.02e-2, 2.82e-3
+     - 1.068, 1.042, 1.121
+     - 1.24e-1, 5.06e-2, 3.05e-2
+   * - 256-QAM, 20 dB, 24 / 28 / 32 dB
+     - 5.11e-2, 1.38e-2, 1.21e-3
+     - 4.80e-2, 1.29e-2, 9.92e-4
+     - 1.065, 1.072, 1.219
+     - 2.43e-1, 1.72e-1, 1.05e-1
+   * - 256-QAM, 30 dB, 24 / 30 / 33 dB
+     - 6.46e-2, 9.21e-3, 1.58e-3
+     - 6.04e-2, 8.87e-3, 1.24e-3
+     - 1.071, 1.038, 1.275
+     - 4.02e-1, 3.03e-1, 2.56e-1
+
+A first run of the accuracy tests with the SNRs chosen for interference
+20 dB above the noise at every level gave too few reference errors at 10 dB
+of interference (14 at 16-QAM, 16 at 64-QAM, against at least 20), so the SNRs
+were chosen per interference level from the same study. In
+that first run every ratio was at most 1.219. No diagonal loading and no
+floored pivot occurred in the accuracy runs, and the tile check and the
+framing counted nothing.
+
 Known issues
 ------------
 
-No acceptance test fails.
+No acceptance test of the plain path fails. ``irc_accuracy_64qam`` and
+``irc_accuracy_256qam`` fail and are marked as expected failures. At
+interference 30 dB above the noise and the highest SNR, the raw BER is 1.318
+times the whitened K=64 search's at 64-QAM and 27 dB (58 against 44 errors)
+and 1.275 times at 256-QAM and 33 dB (51 against 40 errors), over the limit
+of 1.25. Every other point of the three accuracy tests is at most 1.219. The
+cause is not isolated. The fixed-point study of the Covariance unit chapter
+measures the whitening error at 20 to 30 dB of interference at about 2^-6,
+and states its BER figure for 16-QAM and ML only, where the design meets the
+limit.

@@ -545,3 +545,92 @@ the model on 3,000 groups without a mismatch, the guard bits, the leader
 unit's outcomes against the model on every small vector, the hand-over at a
 spacing of 40 cycles, the remaining defined results and the study tables
 apart from S5.
+
+Interference rejection
+----------------------
+
+The interference rejection plan (Covariance unit chapter) was reviewed by a
+reviewer who had not written it, against the requirements and the whole
+plan. The rows give the failing case on the plan as first written and the
+test that would fail on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Case
+     - Failing case on the first plan
+     - Severity
+     - Fix
+     - Covered by
+   * - I1
+     - The covariance unit sat ahead of the channel store's slot-tag
+       admission. A packet for the slot after the write bank's, arriving
+       during a deferred commit, wrote its W into the write bank, so the
+       next slot whitened y with another slot's W while its H used its own.
+       A late packet did the same before it was dropped.
+     - High
+     - The covariance unit sits behind the admission, sees only beats that
+       will be written and writes the bank that the admission names.
+     - ``top/test_top_irc.py`` irc_packet_ahead_and_late
+   * - I2
+     - The IRC enable was read from the descriptor, which may still change
+       while the packet arrives. Turning IRC on or off after the packet gave
+       raw H with whitened y, or whitened H with raw y, and no flag.
+     - High
+     - The packet declares IRC by its covariance beats, and each whitening
+       entry holds a valid bit and the writing allocation index. A tile whose
+       entry disagrees with the committed descriptor is erased, counted and
+       logged.
+     - ``top/test_top_irc.py`` irc_descriptor_changed_after_packet
+   * - I3
+     - A covariance section of the wrong length at the head of a packet
+       wrote W over PRBs of a neighbouring allocation, whose tiles were then
+       detected with the wrong W.
+     - High
+     - Each PRB's two covariance beats come directly ahead of its three
+       tiles. Covariance beats name their PRB and tile beats their tile in
+       the TUSER tile field, and a PRB whose beats are wrong is dropped and
+       counted, so a misplaced beat never moves a later PRB.
+     - ``top/test_top_irc.py`` irc_misplaced_covariance_beats,
+       test_model_irc_misplaced_beats and
+       test_model_irc_covariance_beat_inside_tiles
+   * - I4
+     - The latency table still showed the QR at 40 cycles. RE whitening in
+       series after the last RE broke the 200-cycle figure and nearly the
+       208-cycle credit bound.
+     - High
+     - The latency table follows the design as built, and the whitening of
+       the last RE overlaps work that does not need y. The latency stays one
+       figure in every mode.
+     - ``top/test_accept_irc.py`` irc_exact_latency_random_tiles,
+       irc_full_band_single_symbol and irc_four_symbols_sink_80_percent
+   * - I5
+     - The last RE of symbol 13 was still in the whitening stages when the
+       slot strobe swapped the banks, so the slot's last tile could read the
+       next slot's W.
+     - High
+     - W, e and the entry's valid bit and index are read at the PRB's first
+       RE and travel with the REs.
+     - ``top/test_top_irc.py`` irc_slot_strobe_after_last_re
+   * - I6
+     - Loading and floor as fractions of the mean diagonal added several
+       times the noise to the noise-only dimensions at interference 20 to
+       30 dB above the noise, so those LLRs shrank by up to 9 times.
+     - Medium
+     - Loading and floor are fractions of the packet's noise variance.
+     - ``top/test_accept_irc.py`` irc_accuracy_16qam, _64qam and _256qam at
+       10, 20 and 30 dB
+   * - I7
+     - Statistics records carried no exponent, so the SINR of an IRC
+       allocation was formed with a noise reciprocal that does not apply.
+     - Medium
+     - Each record carries e, and each tile's squared R diagonal is
+       weighted by its own 2^(-2e).
+     - ``top/test_top_irc.py`` irc_statistics_against_model
+
+Checked and found sound by the reviewer: tiles never straddle a PRB, ten
+complex products per RE, about 270 bits per whitening entry, row r of WH
+needs only channel beats 0 to r, the channel stream's time per slot with the
+covariance beats, zero covariance, minimum noise variance, one-PRB
+allocations and a reset during a packet.

@@ -334,6 +334,95 @@ build name, for instance a snapshot of one commit.
        released, so slot 2's page is placed 2,336 cycles after its commit as
        the waiting page. It is read after a release and counts its tiles
 
+Interference rejection
+----------------------
+
+The model follows the channel stream behind the admission as the Covariance
+unit chapter describes it. A packet whose first beat carries the covariance
+bit is framed PRB by PRB by the steps of section Framing of that chapter: the
+tile field of a covariance beat names its PRB and that of a tile beat its
+tile, two covariance beats naming the current PRB and twelve tile beats with
+the right tile fields make a good PRB, and every other PRB that leaves the
+unit is dropped and counts COV_MISPLACED once. The factorization counts
+IRC_FLOOR at the first tile beat of a PRB with its two covariance beats, and
+IRC_CTRL is taken with the second covariance beat. A good PRB's tiles are
+written whitened, and its whitening entry (W, e and the packet's allocation
+index) is written to the write bank. A plain packet clears the entry of every
+PRB it writes, from row 0 of its first tile and of every tile whose index is
+a multiple of 3. The whitening entries swap and clear with the channel banks.
+W, e, the whitened channel rows, the whitened REs and the noise reciprocal
+2^(-2e) come from the bit-exact model ``dv/model/irc_model.py``. The model
+writes a good PRB in the cycle its last beat is admitted, so tests keep IRC
+packets away from a commit, where the channel store rechecks the slot tag of
+beats that leave the unit later.
+
+At tile formation the tile is checked against the committed descriptor, for
+every tile with data whatever its channel valid bit, and not for the erased
+tiles of an early end. A tile of an IRC allocation whose PRB has no valid
+entry or an entry of another index, and a tile of a plain allocation whose
+PRB has a valid entry, is erased, counts IRC_MISMATCH and ERASED_TILE and
+raises an event of kind IRC_MISMATCH with the allocation, symbol, slot and
+RNTI, in the cycle of the RE beat that completes the tile. A tile that passes
+is detected on the whitened channel and REs with the noise reciprocal
+2^(-2e). Its statistics record carries e, and each squared R diagonal of it
+is accumulated times 2^(-2e-12), rounded half up, with the reciprocal 2^12
+at formation.
+
+The three counters of interference rejection are kept apart from the eight
+counters of the model, so tests that read the eight are unchanged, and
+``read_counters(irc=True)`` reads all eleven. A plain allocation, and a packet
+that does not start with a covariance beat, take exactly the path they took
+before.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test (``test_top_irc.py``)
+     - Checks
+   * - ``test_model_irc_*``, ``test_model_plain_packet_clears_entry``,
+       ``test_model_late_irc_packet_dropped``
+     - the model alone on hand-made logs: whitened tiles and entries, the
+       descriptor changed after the packet, each dropped-PRB case, a packet
+       without covariance, a plain packet over an IRC PRB, a late IRC packet
+   * - ``test_float_whitened_references``
+     - the whitened ML reference with R = nvar I equals plain ML, the inverse
+       Cholesky factor whitens R, and the covariance codes of the source hold
+       every entry to half a code
+   * - ``irc_packet_ahead_and_late``
+     - slot strobe 1 during symbol 13, so the commit is deferred, then a late
+       IRC packet (slot 0) and one for slot 2 over slot 1's PRBs with other
+       covariances. Slot 1 and slot 2 are detected bit-exact with their own
+       W, the late packet counts LATE_CHAN and the slot 2 packet waits for
+       the swap
+   * - ``irc_descriptor_changed_after_packet``
+     - after the packets, IRC turned off on a whitened allocation, on for a
+       plain one, and an entry inserted so that a whitened allocation's index
+       grows by one. Those tiles are erased and counted, the event log is
+       drained and compared record by record with the model, and the other
+       allocations are detected bit-exact
+   * - ``irc_misplaced_covariance_beats``
+     - a missing and an extra covariance beat, the next PRB's first
+       covariance beat moved into a PRB's pair, a PRB's second covariance
+       beat moved behind its fourth tile beat, and a packet without
+       covariance, in five IRC allocations side by side. Only the dropped
+       PRBs and the allocation without covariance are erased, and
+       COV_MISPLACED counts each dropped PRB once
+   * - ``irc_slot_strobe_after_last_re``
+     - the last RE of symbol 13, in an IRC allocation at the top of the band,
+       offered alone and taken in the cycle before the slot strobe, with
+       another W for the same PRBs in the next slot. Both slots are detected
+       bit-exact
+   * - ``irc_statistics_against_model``
+     - two IRC allocations with their own noise variances, so that their
+       tiles have different exponents (e follows the packet's nvar), and a
+       plain one. Every statistics read equals the statistics model's word
+   * - ``irc_reset_mid_covariance_and_symbol``
+     - a reset after the first covariance beat of a PRB while an IRC symbol
+       is under way, an IRC_CTRL write waiting through the reset that
+       completes on the ready edge, the packet's remainder dropped and the
+       next slot detected
+
 Cover points
 ------------
 
@@ -460,7 +549,19 @@ slot strobe N+1 is taken at once and detected under slot N.
 Known issues
 ------------
 
-No test of the suite fails or is marked as an expected failure.
+No test of the plain path fails or is marked as an expected failure.
+
+The six top-level tests of ``test_top_irc.py`` passed on the RTL of the
+development worktree before its first commit, five in one run and
+``irc_statistics_against_model`` in a second run after its stimulus was
+corrected, with 49 statistics reads equal to the model's. Its model tests
+pass as well.
+
+The model writes a good IRC PRB in the cycle its last beat is admitted, while
+the RTL writes it up to about 80 cycles later, and defers a commit until the
+last PRB of an IRC packet has left the covariance unit. The model does not
+follow that deferral, so the top-level tests keep the slot strobes at least
+a few cycles away from IRC packets, and the acceptance tests 200 cycles.
 
 Before the detection order, the smallest deadline margin of the four-symbol
 run was 94 cycles in ``four_symbols_sink_80_percent`` and 96 in

@@ -32,7 +32,8 @@ EXP_MAX = 31
 SATURATED = (1 << MANT_W) - 1 | (EXP_MAX << MANT_W)
 
 # cycles from issue to the record, and the set and page timeline after a commit
-ST_Q_LAT = spec.read_includes(("slv_params.vh", "slv_stats.vh"))["SLV_ST_Q_LAT"]
+_STATS_INC = spec.read_includes(("slv_params.vh", "slv_stats.vh"))
+ST_Q_LAT = _STATS_INC["SLV_ST_Q_LAT"]
 ST_REC_LAT = spec.SLV_QR_LAT + spec.SLV_KB_LAT + 3 * spec.SLV_VEC_PERIOD + ST_Q_LAT
 RECORD_DELAY = spec.SLV_LANE_IN_LAT + ST_REC_LAT
 DRAIN = 256
@@ -66,6 +67,8 @@ class Record:
     sig: list = field(default_factory=lambda: [0] * LEVELS)
     cycle: int = None
     epoch: int = 0
+    irc: bool = False
+    wexp: int = 0
 
 
 def best_path(slots):
@@ -178,6 +181,19 @@ def sinr_word(r2, tiles, nrec):
     lead = product.bit_length() - 1
     mantissa = (product << MANT_FRAC) >> lead
     return encode(mantissa, xq + nrec_exp + lead - 45)
+
+
+# a whitened tile's squares are taken times 2^(-2e - bias), rounded half up, and
+# the allocation's reciprocal at formation is 2^bias
+IRC_BIAS = _STATS_INC["SLV_ST_IRC_BIAS"]
+IRC_NREC = nrec_model.pack(1 << nrec_model.MANT_FRAC, IRC_BIAS)
+
+
+def irc_weighted_r2(r2, wexp):
+    shift = 2 * wexp + IRC_BIAS
+    if shift == 0:
+        return r2
+    return (r2 >> shift) + ((r2 >> (shift - 1)) & 1)
 
 
 def evm_word(res, sig):
@@ -298,6 +314,9 @@ class StatsModel:
                 raise ValueError(f"tile {tile.tile} of slot {tile.slot} has no issue cycle, so its record "
                                  "cannot be placed in time")
             nrec = 0 if tile.nvar is None else nrec_model.nrec_word(tile.nvar)
+            irc = getattr(tile, "irc", False)
+            if irc:
+                nrec = IRC_NREC
             if tile.erase or not lane_values:
                 record = Record(tile.alloc, tile.slot & 0xFF, list(range(LEVELS)), tile.vmask, tile.erase, nrec)
             else:
@@ -307,6 +326,8 @@ class StatsModel:
                                      tile.slot, False)
             record.cycle = tile.issue_cycle + RECORD_DELAY
             record.epoch = tile.epoch
+            record.irc = irc
+            record.wexp = tile.wexp if irc else 0
             records.append(record)
         return records
 
@@ -420,7 +441,8 @@ class StatsModel:
         # a layer's two real columns may sit at any two levels
         for level in range(LEVELS):
             entry = target.entries[alloc][record.perm[level] // 2]
-            entry.r2 += record.rdiag[level] ** 2
+            square = record.rdiag[level] ** 2
+            entry.r2 += irc_weighted_r2(square, record.wexp) if record.irc else square
             entry.res += record.res[level]
             entry.sig += record.sig[level]
             if entry.r2 >> R2_W or entry.res >> RES_ACC_W or entry.sig >> SIG_ACC_W:

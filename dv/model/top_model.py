@@ -20,6 +20,7 @@ class Allocation:
     mod: int = spec.SLV_MOD_QPSK
     scale: int = 16
     deadline: int = 0xFFFF
+    irc: bool = False
 
     def valid_after(self, previous_end):
         """Validity at commit; previous_end is the end PRB of the entry before, or None."""
@@ -64,6 +65,8 @@ class Tile:
     epoch: int = 0
     reason: str = ""
     strobe_cycle: int = None
+    irc: bool = False
+    wexp: int = None
 
     def valid_vectors(self):
         return [i for i in range(spec.SLV_TILE_VEC) if (self.vmask >> i) & 1]
@@ -93,15 +96,25 @@ class ExpectedBeat:
 
 
 @dataclass
+class WhiteningEntry:
+    """A whitening store entry; one is present only while its valid bit is set."""
+    wm: list
+    wexp: int
+    alloc: int
+
+
+@dataclass
 class _Bank:
     slot: int
     tiles: dict = field(default_factory=dict)
     nvar: dict = field(default_factory=dict)
+    whitening: dict = field(default_factory=dict)
 
     def retag(self, slot):
         self.slot = slot & 0xFF
         self.tiles = {}
         self.nvar = {}
+        self.whitening = {}
 
 
 @dataclass
@@ -115,6 +128,12 @@ COUNTER_INDEX = {"INVALID_DESC": spec.SLV_CNT_INVALID_DESC, "SLOT_SKIPPED": spec
                  "LATE_CHAN": spec.SLV_CNT_LATE_CHAN, "TLAST_MISSING": spec.SLV_CNT_TLAST_MISSING,
                  "EARLY_END": spec.SLV_CNT_EARLY_END, "SYM_SEQ": spec.SLV_CNT_SYM_SEQ,
                  "ERASED_TILE": spec.SLV_CNT_ERASED_TILE, "TILE_ISSUED": spec.SLV_CNT_TILE_ISSUED}
+IRC_COUNTER_INDEX = {"IRC_FLOOR": spec.SLV_CNT_IRC_FLOOR, "IRC_MISMATCH": spec.SLV_CNT_IRC_MISMATCH,
+                     "COV_MISPLACED": spec.SLV_CNT_COV_MISPLACED}
+
+IRC_INC = spec.read_includes(spec.INCLUDE_FILES + ("slv_irc.vh",))
+BEAT_VALUES = IRC_INC["SLV_COV_BEAT_VALUES"]
+PRB_BEATS = spec.SLV_TILES_PER_PRB * spec.SLV_NUM_ANT
 
 
 def _signed16(value):
@@ -145,6 +164,49 @@ def _load_nrec_word():
     except ImportError:
         return None
     return getattr(nrec_model, "nrec_word", None)
+
+
+def _signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def covariance_codes(words):
+    """The sixteen signed covariance codes of a PRB's two beat words."""
+    values = []
+    for word in words:
+        for position in range(BEAT_VALUES):
+            values.append(_signed(word >> (spec.SLV_COV_W * position), spec.SLV_COV_W))
+    return values
+
+
+class IrcArithmetic:
+    """The whitening arithmetic of model.irc_model, None-valued while that model is missing."""
+
+    def __init__(self):
+        try:
+            from model import irc_model
+        except ImportError:
+            irc_model = None
+        self.module = irc_model
+        self.ready = irc_model is not None and all(
+            hasattr(irc_model, name) for name in ("prb_whitening", "whiten_channel", "whiten_re", "nrec_word"))
+
+    def prb(self, cov, cexp, nvar, load_shift, load_enable):
+        """(wm, e, floored pivots) of one PRB, or (None, None, 0) without the model."""
+        if not self.ready:
+            return None, None, 0
+        result = self.module.prb_whitening(cov, cexp, nvar, load_shift, load_enable)
+        return result.wm, result.e, result.floored
+
+    def channel(self, wm, wexp, rows):
+        return None if wm is None else self.module.whiten_channel(wm, wexp, rows)
+
+    def re(self, wm, wexp, samples):
+        return None if wm is None else self.module.whiten_re(wm, wexp, samples)
+
+    def nrec_word(self, wexp):
+        return None if wexp is None or not self.ready else self.module.nrec_word(wexp)
 
 
 # deadline checks and event log, condition side
@@ -202,7 +264,8 @@ def decode_record(words):
 LOG_KIND_NAMES = {spec.SLV_LOG_LATE_INPUT: "LATE_INPUT", spec.SLV_LOG_LATE_OUTPUT: "LATE_OUTPUT",
                   spec.SLV_LOG_SLOT_SKIPPED: "SLOT_SKIPPED", spec.SLV_LOG_LATE_CHAN: "LATE_CHAN",
                   spec.SLV_LOG_TLAST_MISSING: "TLAST_MISSING", spec.SLV_LOG_EARLY_END: "EARLY_END",
-                  spec.SLV_LOG_SYM_SEQ: "SYM_SEQ", spec.SLV_LOG_STATS_DROPPED: "STATS_DROPPED"}
+                  spec.SLV_LOG_SYM_SEQ: "SYM_SEQ", spec.SLV_LOG_STATS_DROPPED: "STATS_DROPPED",
+                  spec.SLV_LOG_IRC_MISMATCH: "IRC_MISMATCH"}
 
 
 @dataclass
@@ -292,6 +355,7 @@ class TopModel(EventConditions):
     def __init__(self, llr_values=True):
         self.lane_tile = _load_lane_model() if llr_values else None
         self.nrec_word = _load_nrec_word()
+        self.irc = IrcArithmetic()
         self.llr_agnostic = self.lane_tile is None
         self.tiles = []
         self.violations = []
@@ -305,6 +369,9 @@ class TopModel(EventConditions):
     def _reset_state(self, epoch):
         self.epoch = epoch
         self.counters = {name: 0 for name in COUNTER_INDEX}
+        self.irc_counters = {name: 0 for name in IRC_COUNTER_INDEX}
+        self.irc_control = 0
+        self.ch_irc = None
         self.shadow = [[0, 0, 0, 0] for _ in range(spec.SLV_NUM_ALLOC)]
         self.alloc_count = 0
         self.armed = False
@@ -346,7 +413,8 @@ class TopModel(EventConditions):
             layers=bits(words[2], spec.SLV_D2_LAYERS_LSB, spec.SLV_LAYERS_W),
             mod=bits(words[2], spec.SLV_D2_MOD_LSB, spec.SLV_MOD_W),
             scale=bits(words[3], spec.SLV_D3_SCALE_LSB, spec.SLV_SCALE_W),
-            deadline=bits(words[3], spec.SLV_D3_DEADLINE_LSB, spec.SLV_DEADLINE_W))
+            deadline=bits(words[3], spec.SLV_D3_DEADLINE_LSB, spec.SLV_DEADLINE_W),
+            irc=bool(bits(words[2], spec.SLV_D2_IRC, 1)))
 
     def _apb_write(self, addr, data, strb):
         def merge(old):
@@ -365,6 +433,11 @@ class TopModel(EventConditions):
             for name, index in COUNTER_INDEX.items():
                 if (data >> index) & 1:
                     self.counters[name] = 0
+            for name, index in IRC_COUNTER_INDEX.items():
+                if (data >> index) & 1 and (strb >> (index // 8)) & 1:
+                    self.irc_counters[name] = 0
+        elif addr == spec.SLV_REG_IRC_CTRL:
+            self.irc_control = merge(self.irc_control)
         elif addr == spec.SLV_REG_IN_DEADLINE:
             self.in_deadline = merge(self.in_deadline) & ((1 << spec.SLV_IN_DEADLINE_W) - 1)
 
@@ -434,6 +507,13 @@ class TopModel(EventConditions):
             self.ch_count = 0
             self.ch_sop = beat
             self.ch_rows = []
+            if self.ch_irc is not None and (self.ch_irc["taken"] or self.ch_irc["beats"]):
+                self._irc_emit(good=False)
+            self.ch_irc = None
+            if getattr(beat, "cov", False):
+                self.ch_irc = {"first": beat.first_tile, "ordinal": 0, "taken": 0, "named_ok": True, "words": [],
+                               "cexp": 0, "control": 0, "beats": 0, "fields_ok": True, "rows": [], "tiles": [],
+                               "entry": None, "discard": False}
         elif self.ch_sop is None:
             return
         else:
@@ -442,12 +522,18 @@ class TopModel(EventConditions):
         if difference == 0:
             if beat.sop:
                 self.write_bank.nvar[beat.alloc] = beat.nvar
-            self.ch_rows.append(unpack_complex_words(beat.data))
-            if len(self.ch_rows) == spec.SLV_NUM_ANT:
+            if self.ch_irc is not None:
+                self._irc_beat(beat)
+            else:
                 tile = self.ch_sop.first_tile + self.ch_count // spec.SLV_NUM_ANT
-                if tile < spec.SLV_NUM_TILE:
-                    self.write_bank.tiles[tile] = self.ch_rows
-                self.ch_rows = []
+                first_row = self.ch_count % spec.SLV_NUM_ANT == 0
+                if first_row and tile < spec.SLV_NUM_TILE and (beat.sop or tile % spec.SLV_TILES_PER_PRB == 0):
+                    self.write_bank.whitening.pop(tile // spec.SLV_TILES_PER_PRB, None)
+                self.ch_rows.append(unpack_complex_words(beat.data))
+                if len(self.ch_rows) == spec.SLV_NUM_ANT:
+                    if tile < spec.SLV_NUM_TILE:
+                        self.write_bank.tiles[tile] = self.ch_rows
+                    self.ch_rows = []
         elif difference >= 128:
             self.ch_rows = []
             if self.ch_late_packet is not self.ch_sop:
@@ -460,6 +546,80 @@ class TopModel(EventConditions):
                 f"holds slot {self._write_slot()}, it must wait")
         if beat.last:
             self.ch_sop = None
+            self.ch_irc = None
+
+    # covariance unit, after the admission
+    def _irc_beat(self, beat):
+        state = self.ch_irc
+        first_tile = state["first"] + spec.SLV_TILES_PER_PRB * state["ordinal"]
+        named = beat.first_tile
+        if getattr(beat, "cov", False):
+            state["discard"] = False
+            if state["beats"]:
+                self._irc_emit(good=False)
+                first_tile += spec.SLV_TILES_PER_PRB
+            if named < first_tile:
+                state["discard"] = True
+            else:
+                while named >= first_tile + spec.SLV_TILES_PER_PRB:
+                    self._irc_emit(good=False)
+                    first_tile += spec.SLV_TILES_PER_PRB
+                state["taken"] += 1
+                state["named_ok"] = state["named_ok"] and named == first_tile
+                if state["taken"] == 1:
+                    state["cexp"] = beat.cexp
+                if state["taken"] <= spec.SLV_COV_BEATS:
+                    state["words"].append(beat.data)
+                if state["taken"] == spec.SLV_COV_BEATS:
+                    state["control"] = self.irc_control
+        elif not state["discard"]:
+            ready = state["taken"] == spec.SLV_COV_BEATS and state["named_ok"]
+            if state["beats"] == 0 and ready and first_tile % spec.SLV_TILES_PER_PRB == 0:
+                self._irc_factor()
+            state["fields_ok"] = state["fields_ok"] and named == first_tile + state["beats"] // spec.SLV_NUM_ANT
+            state["beats"] += 1
+            state["rows"].append(unpack_complex_words(beat.data))
+            if len(state["rows"]) == spec.SLV_NUM_ANT:
+                state["tiles"].append(state["rows"])
+                state["rows"] = []
+            if state["beats"] == PRB_BEATS:
+                good = (ready and state["fields_ok"] and first_tile % spec.SLV_TILES_PER_PRB == 0
+                        and first_tile + spec.SLV_TILES_PER_PRB <= 1 << spec.SLV_TILE_W)
+                self._irc_emit(good=good)
+                return
+        if beat.last:
+            self._irc_emit(good=False)
+
+    def _irc_factor(self):
+        """Factorization at the first tile beat of a PRB with its two covariance beats."""
+        state = self.ch_irc
+        control = state["control"]
+        shift = (control >> spec.SLV_IC_LOAD_SHIFT_LSB) & ((1 << spec.SLV_IRC_LOAD_SHIFT_W) - 1)
+        enable = bool((control >> spec.SLV_IC_LOAD_EN) & 1)
+        wm, wexp, floored = self.irc.prb(covariance_codes(state["words"]), state["cexp"], self.ch_sop.nvar, shift,
+                                         enable)
+        self.irc_counters["IRC_FLOOR"] += floored
+        state["entry"] = WhiteningEntry(wm, wexp, self.ch_sop.alloc)
+
+    def _irc_emit(self, good):
+        """The current PRB leaves; a good one is written with its W, a dropped one not at all."""
+        state = self.ch_irc
+        first_tile = state["first"] + spec.SLV_TILES_PER_PRB * state["ordinal"]
+        prb = first_tile // spec.SLV_TILES_PER_PRB
+        if good:
+            entry = state["entry"]
+            for offset, rows in enumerate(state["tiles"]):
+                tile = first_tile + offset
+                if tile < spec.SLV_NUM_TILE:
+                    if entry.wm is not None:
+                        rows = self.irc.channel(entry.wm, entry.wexp, rows)
+                    self.write_bank.tiles[tile] = rows
+            if prb < spec.SLV_NUM_PRB:
+                self.write_bank.whitening[prb] = entry
+        else:
+            self.irc_counters["COV_MISPLACED"] += 1
+        state.update(ordinal=state["ordinal"] + 1, taken=0, named_ok=True, words=[], beats=0, fields_ok=True,
+                     rows=[], tiles=[], entry=None)
 
     # ingest
     def _belongs_active(self, index):
@@ -508,7 +668,7 @@ class TopModel(EventConditions):
                 return alloc, entry
         return None, None
 
-    def _make_tile(self, tile_index, erase_reason=None):
+    def _make_tile(self, tile_index, erase_reason=None, cycle=None):
         alloc, entry = self._allocation_of(tile_index)
         if entry is None:
             return None
@@ -521,6 +681,14 @@ class TopModel(EventConditions):
         tile = Tile(alloc, entry, self.symbol["slot"], self.symbol["index"], self.symbol["time"], tile_index,
                     vmask, tile_index == tiles[0], tile_index == tiles[-1], epoch=self.epoch,
                     strobe_cycle=self.symbol["strobe"])
+        whitening = None
+        if erase_reason is None:
+            whitening, mismatch = self._irc_check(alloc, entry, bank, tile_index)
+            if mismatch:
+                self.irc_counters["IRC_MISMATCH"] += 1
+                self._ev_condition(cycle, spec.SLV_LOG_IRC_MISMATCH, alloc=alloc, slot=self.symbol["slot"],
+                                   symbol=self.symbol["index"], rnti=entry.rnti)
+                erase_reason = "irc mismatch" if h is not None else "no channel, irc mismatch"
         if erase_reason is not None:
             tile.erase, tile.reason = True, erase_reason
         elif h is None:
@@ -531,7 +699,22 @@ class TopModel(EventConditions):
             samples = self.symbol["tiles"].get(tile_index, {})
             tile.y = [samples.get(i, [(0, 0)] * 4) if (vmask >> i) & 1 else [(0, 0)] * 4
                       for i in range(spec.SLV_TILE_VEC)]
+            if whitening is not None:
+                tile.irc, tile.wexp = True, whitening.wexp
+                if whitening.wm is not None:
+                    tile.y = [self.irc.re(whitening.wm, whitening.wexp, vector) if (vmask >> i) & 1 else vector
+                              for i, vector in enumerate(tile.y)]
         return tile
+
+    @staticmethod
+    def _irc_check(alloc, entry, bank, tile_index):
+        """The PRB's whitening entry when the tile is whitened, and whether it disagrees with the descriptor."""
+        stored = bank.whitening.get(tile_index // spec.SLV_TILES_PER_PRB)
+        if entry.irc:
+            if stored is None or stored.alloc != alloc:
+                return None, True
+            return stored, False
+        return None, stored is not None
 
     def _issue(self, tile, cycle):
         tile.issue_cycle = cycle
@@ -580,7 +763,7 @@ class TopModel(EventConditions):
         tile_index, vector = divmod(subcarrier, spec.SLV_TILE_VEC)
         symbol["tiles"].setdefault(tile_index, {})[vector] = unpack_complex_words(beat.data)
         if vector == spec.SLV_TILE_VEC - 1:
-            tile = self._make_tile(tile_index)
+            tile = self._make_tile(tile_index, cycle=beat.cycle)
             if tile is not None:
                 self._issue(tile, beat.cycle)
             symbol["tiles"].pop(tile_index, None)
@@ -648,10 +831,12 @@ class TopModel(EventConditions):
             return [0] * count
         if self.lane_tile is None or self.nrec_word is None or tile.nvar is None:
             return None
+        nrec = self.tile_nrec(tile)
+        if nrec is None:
+            return None
         h = np.array([[complex(i, q) for i, q in row] for row in tile.h])
         y = np.array([[complex(i, q) for i, q in vector] for vector in tile.y])
-        vectors = self.lane_tile(h, y, tile.entry.layers, tile.entry.mod, tile.entry.scale,
-                                 self.nrec_word(tile.nvar), False)
+        vectors = self.lane_tile(h, y, tile.entry.layers, tile.entry.mod, tile.entry.scale, nrec, False)
         bits = spec.BITS_PER_SYMBOL[tile.entry.mod]
         values = []
         for vector in tile.valid_vectors():
@@ -659,6 +844,12 @@ class TopModel(EventConditions):
                 for bit in range(bits):
                     values.append(spec.llr_to_8bit(vectors[vector][layer * spec.SLV_BITS_MAX + bit]))
         return values
+
+    def tile_nrec(self, tile):
+        """The noise reciprocal word of a tile's descriptor, 2^(-2e) for a whitened tile."""
+        if tile.irc:
+            return self.irc.nrec_word(tile.wexp)
+        return None if tile.nvar is None or self.nrec_word is None else self.nrec_word(tile.nvar)
 
     def expected_beats(self):
         beats = []
@@ -785,7 +976,7 @@ KIND_COUNTER = {spec.SLV_LOG_LATE_INPUT: "LATE_INPUT", spec.SLV_LOG_LATE_OUTPUT:
 KIND_IRQ = {spec.SLV_LOG_LATE_INPUT: spec.SLV_IRQ_LATE_INPUT, spec.SLV_LOG_LATE_OUTPUT: spec.SLV_IRQ_LATE_OUTPUT,
             spec.SLV_LOG_SLOT_SKIPPED: spec.SLV_IRQ_SLOT_SKIPPED, spec.SLV_LOG_LATE_CHAN: spec.SLV_IRQ_LATE_CHAN,
             spec.SLV_LOG_TLAST_MISSING: spec.SLV_IRQ_FRAMING, spec.SLV_LOG_EARLY_END: spec.SLV_IRQ_FRAMING,
-            spec.SLV_LOG_SYM_SEQ: spec.SLV_IRQ_FRAMING}
+            spec.SLV_LOG_SYM_SEQ: spec.SLV_IRQ_FRAMING, spec.SLV_LOG_IRC_MISMATCH: spec.SLV_IRQ_IRC_MISMATCH}
 MODELLED_IRQ = sorted(set(KIND_IRQ.values()) | {spec.SLV_IRQ_EVLOG_LOST, spec.SLV_IRQ_STATS_DROPPED})
 EVLOG_DATA = [spec.SLV_REG_EVLOG_DATA0, spec.SLV_REG_EVLOG_DATA1, spec.SLV_REG_EVLOG_DATA2, spec.SLV_REG_EVLOG_DATA3]
 

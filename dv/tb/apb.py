@@ -15,6 +15,7 @@ REGISTERS = {
     "CNT_CLEAR": spec.SLV_REG_CNT_CLEAR,
     "IN_DEADLINE": spec.SLV_REG_IN_DEADLINE,
     "EVLOG_STATUS": spec.SLV_REG_EVLOG_STATUS,
+    "IRC_CTRL": spec.SLV_REG_IRC_CTRL,
 }
 
 EVENT_COUNTERS = {
@@ -34,6 +35,12 @@ COUNTERS = {
     "TILE_ISSUED": spec.SLV_CNT_TILE_ISSUED,
 }
 
+IRC_COUNTERS = {
+    "IRC_FLOOR": spec.SLV_CNT_IRC_FLOOR,
+    "IRC_MISMATCH": spec.SLV_CNT_IRC_MISMATCH,
+    "COV_MISPLACED": spec.SLV_CNT_COV_MISPLACED,
+}
+
 
 def descriptor_words(alloc):
     """The four shadow words of one allocation."""
@@ -42,7 +49,8 @@ def descriptor_words(alloc):
         (alloc.prb_count << spec.SLV_D1_PRB_COUNT_LSB) | (alloc.start_sym << spec.SLV_D1_START_SYM_LSB)
         | (alloc.sym_count << spec.SLV_D1_SYM_COUNT_LSB),
         (alloc.dmrs_mask << spec.SLV_D2_DMRS_MASK_LSB) | (alloc.dmrs_mode << spec.SLV_D2_DMRS_MODE_LSB)
-        | (alloc.layers << spec.SLV_D2_LAYERS_LSB) | (alloc.mod << spec.SLV_D2_MOD_LSB),
+        | (alloc.layers << spec.SLV_D2_LAYERS_LSB) | (alloc.mod << spec.SLV_D2_MOD_LSB)
+        | (int(getattr(alloc, "irc", False)) << spec.SLV_D2_IRC),
         (alloc.scale << spec.SLV_D3_SCALE_LSB) | (alloc.deadline << spec.SLV_D3_DEADLINE_LSB),
     ]
 
@@ -154,8 +162,14 @@ class ApbDriver:
             values[name] = (await self.read(spec.SLV_REG_CNT_BASE + 4 * index)).data
         return values
 
-    async def read_counters(self):
+    async def write_irc_control(self, load_shift=0, load_enable=False):
+        value = (load_shift << spec.SLV_IC_LOAD_SHIFT_LSB) | (int(load_enable) << spec.SLV_IC_LOAD_EN)
+        return await self.write(spec.SLV_REG_IRC_CTRL, value)
+
+    async def read_counters(self, irc=False):
+        """The counters the top model keeps; irc=True adds the three of interference rejection."""
         values = {}
-        for name, index in COUNTERS.items():
+        names = dict(COUNTERS, **IRC_COUNTERS) if irc else COUNTERS
+        for name, index in names.items():
             values[name] = (await self.read(spec.SLV_REG_CNT_BASE + 4 * index)).data
         return values

@@ -1,6 +1,7 @@
 from dataclasses import dataclass
 
 from model import spec_constants as spec
+from model.top_model import IRC_INC
 from tb.stream import Pacing, StreamSource
 
 
@@ -14,7 +15,8 @@ def pack_channel_row(row):
 
 @dataclass
 class ChannelBeat:
-    """One channel beat; the TUSER fields are constant over a packet except sop."""
+    """One channel beat; the TUSER fields are constant over a packet but for sop and, in an IRC packet, the tile
+    field, cov and cexp."""
     data: int
     alloc: int
     first_tile: int
@@ -24,13 +26,30 @@ class ChannelBeat:
     last: bool = False
     packet: int = 0
     cycle: int = None
+    cov: bool = False
+    cexp: int = 0
 
     def user_word(self):
-        return ((self.alloc << spec.SLV_CU_ALLOC_LSB)
+        word = ((self.alloc << spec.SLV_CU_ALLOC_LSB)
                 | (self.first_tile << spec.SLV_CU_TILE_LSB)
                 | (self.nvar << spec.SLV_CU_NVAR_LSB)
                 | ((self.slot & 0xFF) << spec.SLV_CU_SLOT_LSB)
                 | (int(self.sop) << spec.SLV_CU_SOP_LSB))
+        if self.cov:
+            word |= (1 << spec.SLV_CU_COV_LSB) | ((self.cexp & ((1 << spec.SLV_CEXP_W) - 1)) << spec.SLV_CU_CEXP_LSB)
+        return word
+
+
+def pack_covariance_beats(values):
+    """Sixteen covariance codes in the value order of slv_irc.vh as the two beat words."""
+    words = []
+    for beat in range(spec.SLV_COV_BEATS):
+        word = 0
+        for position in range(IRC_INC["SLV_COV_BEAT_VALUES"]):
+            code = values[beat * IRC_INC["SLV_COV_BEAT_VALUES"] + position]
+            word |= (code & ((1 << spec.SLV_COV_W) - 1)) << (spec.SLV_COV_W * position)
+        words.append(word)
+    return words
 
 
 class ChannelSource(StreamSource):
@@ -38,6 +57,7 @@ class ChannelSource(StreamSource):
 
     send_packet() queues one packet: four beats per tile (beat r is receive
     antenna r of H), start-of-packet flag on the first beat, TLAST on the last.
+    send_irc_packet() puts each PRB's two covariance beats ahead of its tiles.
     h_tiles holds one 4x4 matrix of (I, Q) codes per tile, indexed [rx][layer].
     `accepted` lists every beat the design took, each with its handshake cycle.
     """
@@ -55,6 +75,36 @@ class ChannelSource(StreamSource):
                                          packet=self.packets))
         beats[0].sop = True
         beats[-1].last = True
+        return beats
+
+    def make_irc_packet(self, alloc, first_tile, h_tiles, covariances, nvar, slot):
+        """An IRC packet: each PRB's two covariance beats ahead of its three tiles.
+
+        covariances holds one (sixteen codes, exponent) pair per PRB, in PRB order.
+        The tile field of a covariance beat names its PRB's first tile, and that of
+        a tile beat its own tile.
+        """
+        self.packets += 1
+        per_prb = spec.SLV_TILES_PER_PRB
+        if len(h_tiles) != per_prb * len(covariances):
+            raise ValueError(f"{len(h_tiles)} tiles for {len(covariances)} covariances")
+        beats = []
+        for prb, (values, exponent) in enumerate(covariances):
+            prb_tile = first_tile + per_prb * prb
+            for word in pack_covariance_beats(values):
+                beats.append(ChannelBeat(word, alloc, prb_tile, nvar, slot & 0xFF, packet=self.packets, cov=True,
+                                         cexp=exponent))
+            for offset, tile in enumerate(h_tiles[per_prb * prb:per_prb * (prb + 1)]):
+                for row in tile:
+                    beats.append(ChannelBeat(pack_channel_row(row), alloc, prb_tile + offset, nvar, slot & 0xFF,
+                                             packet=self.packets))
+        beats[0].sop = True
+        beats[-1].last = True
+        return beats
+
+    def send_irc_packet(self, alloc, first_tile, h_tiles, covariances, nvar, slot):
+        beats = self.make_irc_packet(alloc, first_tile, h_tiles, covariances, nvar, slot)
+        self.queue.extend(beats)
         return beats
 
     def send_packet(self, alloc, first_tile, h_tiles, nvar, slot, keep_beats=None):

@@ -52,11 +52,14 @@ class Scoreboard:
             for name, value in self.model.counters.items():
                 if counters.get(name) != value:
                     errors.append(f"counter {name} reads {counters.get(name)}, model {value}")
+            for name, value in self.model.irc_counters.items():
+                if name in counters and counters[name] != value:
+                    errors.append(f"counter {name} reads {counters[name]}, model {value}")
         mode = ("LLR values compared with the lane model" if not self.model.llr_agnostic
                 else "LLR-agnostic mode: no lane model, values compared only for erased tiles")
         cocotb.log.info("%s", mode)
         cocotb.log.info("scoreboard: %d tiles predicted, %s", len(self.model.tiles), self.comparison.summary())
-        cocotb.log.info("model counters %s, commits %s", self.model.counters,
+        cocotb.log.info("model counters %s %s, commits %s", self.model.counters, self.model.irc_counters,
                         [(cycle, slot) for cycle, slot, _ in self.model.commits])
         if counters is not None:
             cocotb.log.info("design counters %s", counters)

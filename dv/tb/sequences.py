@@ -10,6 +10,17 @@ def send_channels(env, scenario, allocs, slot, skip=()):
             env.ch.send_packet(**scenario.packet(index, alloc, slot))
 
 
+def send_irc_channels(env, scenario, allocs, slot, skip=()):
+    """As send_channels, with a covariance per PRB ahead of its tiles for every allocation with IRC on."""
+    for index, alloc in enumerate(allocs):
+        if alloc is None or index in skip:
+            continue
+        if alloc.irc:
+            env.ch.send_irc_packet(**scenario.irc_packet(index, alloc, slot))
+        else:
+            env.ch.send_packet(**scenario.packet(index, alloc, slot))
+
+
 def send_symbol(env, scenario, allocs, slot, symbol, **framing):
     """Queue one symbol whose data REs follow the given allocations and slot's channels."""
     words = scenario.symbol_words(allocs, slot, symbol)

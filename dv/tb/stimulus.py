@@ -1,5 +1,6 @@
 import numpy as np
 
+from model import irc_float_ref
 from model import spec_constants as spec
 from tb.re_source import pack_re_beat
 
@@ -32,6 +33,8 @@ class Scenario:
         self.nvar = {}
         self.default_nvar = nvar
         self._channels = {}
+        self._covariance_rng = np.random.default_rng([seed, 1])
+        self._covariances = {}
 
     def noise_variance(self, slot):
         return self.nvar.get(slot & 0xFF, self.default_nvar)
@@ -59,6 +62,23 @@ class Scenario:
         return dict(alloc=alloc_index, first_tile=tiles[0],
                     h_tiles=[self.channel_codes(slot, t, alloc.layers) for t in tiles],
                     nvar=self.nvar_code(slot), slot=slot)
+
+    def covariance(self, slot, prb, inr_db=20.0):
+        """Covariance of two interfering streams inr_db above the slot's noise plus that noise, per (slot, PRB)."""
+        key = (slot & 0xFF, prb)
+        if key not in self._covariances:
+            nvar = self.noise_variance(slot)
+            g = irc_float_ref.interference_channels(self._covariance_rng, 1, inr_db, nvar)
+            self._covariances[key] = irc_float_ref.covariance(g, np.full(1, nvar))[0]
+        return self._covariances[key]
+
+    def irc_packet(self, alloc_index, alloc, slot, covariance=None):
+        """Arguments of ChannelSource.send_irc_packet; covariance(prb) overrides the scenario's matrices."""
+        fields = self.packet(alloc_index, alloc, slot)
+        prbs = range(alloc.start_prb, alloc.start_prb + alloc.prb_count)
+        matrices = [self.covariance(slot, prb) if covariance is None else covariance(prb) for prb in prbs]
+        fields["covariances"] = [irc_float_ref.covariance_codes(r) for r in matrices]
+        return fields
 
     def _points(self, mod, count):
         bits = spec.BITS_PER_SYMBOL[mod] // 2
