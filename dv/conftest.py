@@ -13,12 +13,18 @@ LONGEST_FIRST = [
     "tests/unit/lane/test_lane_quality.py::test_lane_quality",
     "tests/unit/kbest/test_kbest.py::test_kbest",
     "tests/top/test_accept_latency.py::test_exact_latency_random_tiles",
+    "tests/top/test_accept_irc.py::test_irc_exact_latency_random_tiles",
     "tests/top/test_accept_fullband.py::test_four_symbols_sink_80_percent",
     "tests/top/test_accept_fullband.py::test_four_symbols_tight_deadlines",
+    "tests/top/test_accept_irc.py::test_irc_four_symbols_sink_80_percent",
     "tests/top/test_accept_soft.py::test_soft_accuracy_16qam",
     "tests/top/test_accept_soft.py::test_soft_accuracy_256qam",
     "tests/top/test_accept_stall.py::test_long_sink_stalls_mixed_tiles",
     "tests/top/test_accept_soft.py::test_soft_accuracy_64qam",
+    "tests/top/test_accept_irc.py::test_irc_accuracy_16qam",
+    "tests/top/test_accept_irc.py::test_irc_accuracy_64qam",
+    "tests/top/test_accept_irc.py::test_irc_accuracy_256qam",
+    "tests/top/test_accept_irc.py::test_irc_identity_covariance",
     "tests/top/test_accept_llr_quality.py::test_llr_quality_16qam",
     "tests/top/test_accept_llr_quality.py::test_llr_quality_64qam",
     "tests/top/test_accept_llr_quality.py::test_llr_quality_256qam",
@@ -30,6 +36,7 @@ LONGEST_FIRST = [
     "tests/top/test_top_functional.py::test_framing_errors",
     "tests/top/test_top_stats.py::test_stats_back_to_back_slots",
     "tests/top/test_accept_fullband.py::test_full_band_single_symbol",
+    "tests/top/test_accept_irc.py::test_irc_full_band_single_symbol",
 ]
 
 TOP_TESTS = DV / "tests" / "top"
