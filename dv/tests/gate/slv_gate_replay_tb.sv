@@ -11,84 +11,11 @@ module slv_gate_replay_tb;
   localparam int MAX_READS = 64;
   localparam int MAX_ERRORS = 20;
 
-
   localparam int TAKE_RE = 0;
   localparam int TAKE_CH = 1;
   localparam int TAKE_APB = 2;
 
-  logic clk;
-  logic rst_n;
-
-  logic s_apb_psel;
-  logic s_apb_penable;
-  logic s_apb_pwrite;
-  logic [11:0] s_apb_paddr;
-  logic [31:0] s_apb_pwdata;
-  logic [3:0] s_apb_pstrb;
-  logic [2:0] s_apb_pprot;
-  wire [31:0] s_apb_prdata;
-  wire s_apb_pready;
-  wire s_apb_pslverr;
-
-  logic s_re_tvalid;
-  wire s_re_tready;
-  logic [127:0] s_re_tdata;
-  logic s_re_tlast;
-  logic [3:0] s_re_tuser;
-
-  logic s_ch_tvalid;
-  wire s_ch_tready;
-  logic [127:0] s_ch_tdata;
-  logic s_ch_tlast;
-  logic [38:0] s_ch_tuser;
-
-  wire m_llr_tvalid;
-  logic m_llr_tready;
-  wire [127:0] m_llr_tdata;
-  wire [15:0] m_llr_tkeep;
-  wire m_llr_tlast;
-  wire [92:0] m_llr_tuser;
-
-  logic slot_strobe;
-  logic symbol_strobe;
-  logic [63:0] time_count;
-
-  wire irq;
-
-  slv_top u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_apb_psel   (s_apb_psel),
-      .s_apb_penable(s_apb_penable),
-      .s_apb_pwrite (s_apb_pwrite),
-      .s_apb_paddr  (s_apb_paddr),
-      .s_apb_pwdata (s_apb_pwdata),
-      .s_apb_pstrb  (s_apb_pstrb),
-      .s_apb_pprot  (s_apb_pprot),
-      .s_apb_prdata (s_apb_prdata),
-      .s_apb_pready (s_apb_pready),
-      .s_apb_pslverr(s_apb_pslverr),
-      .s_re_tvalid  (s_re_tvalid),
-      .s_re_tready  (s_re_tready),
-      .s_re_tdata   (s_re_tdata),
-      .s_re_tlast   (s_re_tlast),
-      .s_re_tuser   (s_re_tuser),
-      .s_ch_tvalid  (s_ch_tvalid),
-      .s_ch_tready  (s_ch_tready),
-      .s_ch_tdata   (s_ch_tdata),
-      .s_ch_tlast   (s_ch_tlast),
-      .s_ch_tuser   (s_ch_tuser),
-      .m_llr_tvalid (m_llr_tvalid),
-      .m_llr_tready (m_llr_tready),
-      .m_llr_tdata  (m_llr_tdata),
-      .m_llr_tkeep  (m_llr_tkeep),
-      .m_llr_tlast  (m_llr_tlast),
-      .m_llr_tuser  (m_llr_tuser),
-      .slot_strobe  (slot_strobe),
-      .symbol_strobe(symbol_strobe),
-      .time_count   (time_count),
-      .irq          (irq)
-  );
+  `include "slv_gate_dut.svh"
 
   // expectations of the model
   string folder;
@@ -99,15 +26,15 @@ module slv_gate_replay_tb;
 
   int beat_count;
   int beat_cycle[MAX_BEATS];
-  logic [15:0] beat_keep[MAX_BEATS];
+  logic [SLV_KEEP_W-1:0] beat_keep[MAX_BEATS];
   logic beat_last[MAX_BEATS];
-  logic [92:0] beat_user[MAX_BEATS];
-  logic [127:0] beat_data[MAX_BEATS];
-  logic [127:0] beat_mask[MAX_BEATS];
+  logic [SLV_LLR_USER_W-1:0] beat_user[MAX_BEATS];
+  logic [SLV_AXIS_W-1:0] beat_data[MAX_BEATS];
+  logic [SLV_AXIS_W-1:0] beat_mask[MAX_BEATS];
 
   int read_count;
   int read_cycle[MAX_READS];
-  logic [31:0] read_data[MAX_READS];
+  logic [SLV_APB_DW-1:0] read_data[MAX_READS];
 
   function automatic int open_file(string name);
     int handle;
@@ -189,22 +116,22 @@ module slv_gate_replay_tb;
     logic next_psel;
     logic next_penable;
     logic next_pwrite;
-    logic [11:0] next_paddr;
-    logic [31:0] next_pwdata;
-    logic [3:0] next_pstrb;
+    logic [SLV_APB_AW-1:0] next_paddr;
+    logic [SLV_APB_DW-1:0] next_pwdata;
+    logic [SLV_APB_DW/8-1:0] next_pstrb;
     logic [2:0] next_pprot;
     logic next_re_tvalid;
-    logic [127:0] next_re_tdata;
+    logic [SLV_AXIS_W-1:0] next_re_tdata;
     logic next_re_tlast;
-    logic [3:0] next_re_tuser;
+    logic [SLV_RE_USER_W-1:0] next_re_tuser;
     logic next_ch_tvalid;
-    logic [127:0] next_ch_tdata;
+    logic [SLV_AXIS_W-1:0] next_ch_tdata;
     logic next_ch_tlast;
-    logic [38:0] next_ch_tuser;
+    logic [SLV_CH_USER_W-1:0] next_ch_tuser;
     logic next_llr_tready;
     logic next_slot_strobe;
     logic next_symbol_strobe;
-    logic [63:0] next_time_count;
+    logic [SLV_TIME_W-1:0] next_time_count;
 
     handle = open_file("inputs.txt");
     read_count_line(handle, "inputs.txt", 4 * MAX_CYCLES, input_count);

@@ -9,79 +9,7 @@ module slv_gate_reset_tb;
   // ports are closed until the fourth rising edge after rst_n rises
   localparam int PORT_READY_EDGE = 4;
 
-  logic clk;
-  logic rst_n;
-
-  logic s_apb_psel;
-  logic s_apb_penable;
-  logic s_apb_pwrite;
-  logic [11:0] s_apb_paddr;
-  logic [31:0] s_apb_pwdata;
-  logic [3:0] s_apb_pstrb;
-  logic [2:0] s_apb_pprot;
-  wire [31:0] s_apb_prdata;
-  wire s_apb_pready;
-  wire s_apb_pslverr;
-
-  logic s_re_tvalid;
-  wire s_re_tready;
-  logic [127:0] s_re_tdata;
-  logic s_re_tlast;
-  logic [3:0] s_re_tuser;
-
-  logic s_ch_tvalid;
-  wire s_ch_tready;
-  logic [127:0] s_ch_tdata;
-  logic s_ch_tlast;
-  logic [38:0] s_ch_tuser;
-
-  wire m_llr_tvalid;
-  logic m_llr_tready;
-  wire [127:0] m_llr_tdata;
-  wire [15:0] m_llr_tkeep;
-  wire m_llr_tlast;
-  wire [92:0] m_llr_tuser;
-
-  logic slot_strobe;
-  logic symbol_strobe;
-  logic [63:0] time_count;
-
-  wire irq;
-
-  slv_top u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_apb_psel   (s_apb_psel),
-      .s_apb_penable(s_apb_penable),
-      .s_apb_pwrite (s_apb_pwrite),
-      .s_apb_paddr  (s_apb_paddr),
-      .s_apb_pwdata (s_apb_pwdata),
-      .s_apb_pstrb  (s_apb_pstrb),
-      .s_apb_pprot  (s_apb_pprot),
-      .s_apb_prdata (s_apb_prdata),
-      .s_apb_pready (s_apb_pready),
-      .s_apb_pslverr(s_apb_pslverr),
-      .s_re_tvalid  (s_re_tvalid),
-      .s_re_tready  (s_re_tready),
-      .s_re_tdata   (s_re_tdata),
-      .s_re_tlast   (s_re_tlast),
-      .s_re_tuser   (s_re_tuser),
-      .s_ch_tvalid  (s_ch_tvalid),
-      .s_ch_tready  (s_ch_tready),
-      .s_ch_tdata   (s_ch_tdata),
-      .s_ch_tlast   (s_ch_tlast),
-      .s_ch_tuser   (s_ch_tuser),
-      .m_llr_tvalid (m_llr_tvalid),
-      .m_llr_tready (m_llr_tready),
-      .m_llr_tdata  (m_llr_tdata),
-      .m_llr_tkeep  (m_llr_tkeep),
-      .m_llr_tlast  (m_llr_tlast),
-      .m_llr_tuser  (m_llr_tuser),
-      .slot_strobe  (slot_strobe),
-      .symbol_strobe(symbol_strobe),
-      .time_count   (time_count),
-      .irq          (irq)
-  );
+  `include "slv_gate_dut.svh"
 
   // clock and idle inputs
   initial begin
@@ -145,7 +73,7 @@ module slv_gate_reset_tb;
   end
 
   // control outputs known in every cycle from the release
-  wire [22:0] control_outputs = {
+  wire [SLV_KEEP_W+6:0] control_outputs = {
     s_re_tready, s_ch_tready, m_llr_tvalid, m_llr_tkeep, m_llr_tlast, s_apb_pready, s_apb_pslverr, irq
   };
   wire [3:0] port_openers = {s_re_tready, s_ch_tready, m_llr_tvalid, s_apb_pready};
