@@ -40,10 +40,12 @@ else
   ls -l --time-style=full-iso "$netlist" > "$out_dir/source.txt"
 fi
 echo "-F $repo/rtl/slv_macros.f" >> "$sources"
+# the testbenches take the port widths from the design's include files
+printf '%s\n' "+incdir+$repo/rtl/include" "+incdir+$repo/dv/tests/gate" >> "$sources"
 
 # the recording of the replay step always runs on the RTL
 rtl_sources=$out_dir/rtl_sources.f
-printf '%s\n' "-F $repo/rtl/slv_top.f" "-F $repo/rtl/slv_macros.f" > "$rtl_sources"
+printf '%s\n' "-F $repo/rtl/slv_top.f" "-F $repo/rtl/slv_macros.f" "+incdir+$repo/dv/tests/gate" > "$rtl_sources"
 
 # the simulator runs in the output folder, where a failed test leaves its logs
 cd "$out_dir"
