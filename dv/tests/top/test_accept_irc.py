@@ -395,23 +395,8 @@ async def irc_exact_latency_random_tiles(dut):
     await bench.wait_beats(env, tiles, latency.SYMBOLS_PER_SLOT * latency.SYMBOL_PERIOD + 40000)
 
     errors = []
-    extra = bench.split_tiles(env.sink.beats, tiles, env.timer.strobes, errors)
-    if extra:
-        errors.append(f"{extra} LLR beats beyond the expected tiles")
-    latencies = {}
-    off_schedule = 0
-    for tile in tiles:
-        if len(tile.beats) < tile.beat_count or tile.completing_beat.cycle is None:
-            continue
-        end = tile.beats[-1].cycle
-        latencies[end - tile.completing_beat.cycle] = latencies.get(end - tile.completing_beat.cycle, 0) + 1
-        predicted = [tile.completing_beat.cycle + spec.TILE_LATENCY - (tile.beat_count - 1 - k)
-                     for k in range(tile.beat_count)]
-        if [b.cycle for b in tile.beats] != predicted:
-            off_schedule += 1
-            if off_schedule <= 10:
-                errors.append(f"tile {tile.sequence} (slot {tile.slot} symbol {tile.symbol} tile {tile.tile}, "
-                              f"IRC {tile.alloc.irc}): beats at {[b.cycle for b in tile.beats]}, predicted {predicted}")
+    latencies, off_schedule = latency.tile_schedule(
+        env, tiles, errors, lambda tile: f"{latency.describe_tile(tile)}, IRC {tile.alloc.irc}")
 
     kinds = sorted({(t.alloc.layers, t.alloc.mod, t.alloc.irc) for t in tiles})
     whitened = sum(1 for t in tiles if t.alloc.irc)

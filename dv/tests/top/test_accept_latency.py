@@ -60,6 +60,32 @@ def slot_nvars(rng, count):
     return [ref.nvar_value(int(c)) for c in codes]
 
 
+def describe_tile(tile):
+    return f"slot {tile.slot} symbol {tile.symbol} tile {tile.tile}"
+
+
+def tile_schedule(env, tiles, errors, describe=describe_tile):
+    """Latency of every tile and the number of tiles whose beats leave off the predicted cycles."""
+    extra = bench.split_tiles(env.sink.beats, tiles, env.timer.strobes, errors)
+    if extra:
+        errors.append(f"{extra} LLR beats beyond the expected tiles")
+    latencies = {}
+    off_schedule = 0
+    for tile in tiles:
+        if len(tile.beats) < tile.beat_count or tile.completing_beat.cycle is None:
+            continue
+        end = tile.beats[-1].cycle
+        latencies[end - tile.completing_beat.cycle] = latencies.get(end - tile.completing_beat.cycle, 0) + 1
+        predicted = [tile.completing_beat.cycle + spec.TILE_LATENCY - (tile.beat_count - 1 - k)
+                     for k in range(tile.beat_count)]
+        if [b.cycle for b in tile.beats] != predicted:
+            off_schedule += 1
+            if off_schedule <= 10:
+                errors.append(f"tile {tile.sequence} ({describe(tile)}): "
+                              f"beats at {[b.cycle for b in tile.beats]}, predicted {predicted}")
+    return latencies, off_schedule
+
+
 @cocotb.test()
 async def exact_latency_random_tiles(dut):
     env, monitor = bench.new_env(dut, symbol_period=SYMBOL_PERIOD)
@@ -98,23 +124,7 @@ async def exact_latency_random_tiles(dut):
     await bench.wait_beats(env, tiles, SYMBOLS_PER_SLOT * SYMBOL_PERIOD + 40000)
 
     errors = []
-    extra = bench.split_tiles(env.sink.beats, tiles, env.timer.strobes, errors)
-    if extra:
-        errors.append(f"{extra} LLR beats beyond the expected tiles")
-    latencies = {}
-    off_schedule = 0
-    for tile in tiles:
-        if len(tile.beats) < tile.beat_count or tile.completing_beat.cycle is None:
-            continue
-        end = tile.beats[-1].cycle
-        latencies[end - tile.completing_beat.cycle] = latencies.get(end - tile.completing_beat.cycle, 0) + 1
-        predicted = [tile.completing_beat.cycle + spec.TILE_LATENCY - (tile.beat_count - 1 - k)
-                     for k in range(tile.beat_count)]
-        if [b.cycle for b in tile.beats] != predicted:
-            off_schedule += 1
-            if off_schedule <= 10:
-                errors.append(f"tile {tile.sequence} (slot {tile.slot} symbol {tile.symbol} tile {tile.tile}): "
-                              f"beats at {[b.cycle for b in tile.beats]}, predicted {predicted}")
+    latencies, off_schedule = tile_schedule(env, tiles, errors)
 
     kinds = sorted({(t.alloc.layers, t.alloc.mod) for t in tiles})
     bench.figure("latency_tiles", len(tiles), f">= {MIN_TILES}")
