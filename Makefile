@@ -74,10 +74,13 @@ formal:
 
 # units under 40,000 cells whole, the lane and the statistics unit by the
 # sub-units that hold their deepest paths, and the qr engine by its leader,
-# front end and output units (the followers have no module of their own)
+# front end and output units (the followers have no module of their own).
+# the covariance unit and the channel store that contains it are over the
+# limit and laid out whole
 PNR_UNITS ?= slv_dispatch slv_timing slv_host slv_chan_store slv_ingest slv_output \
   slv_kbest_root slv_ped_sort slv_kbest_compl slv_soft_gain slv_lane_quality \
-  slv_stats_acc slv_stats_form slv_stats_page slv_qr_lead slv_qr_front slv_qr_out
+  slv_stats_acc slv_stats_form slv_stats_page slv_qr_lead slv_qr_front slv_qr_out \
+  slv_irc slv_irc_store
 PNR_DIR ?= $(BUILD)/pnr
 
 .PHONY: pnr gatesim
