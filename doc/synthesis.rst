@@ -177,6 +177,34 @@ in the output unit.
      - +39
      - +245
      - 914
+   * - ``slv_irc``
+     - 45,646
+     - 5,578
+     - 5,743
+     - +105
+     - -96
+     - not run
+   * - ``slv_irc_store``
+     - 3,525
+     - 550
+     - 22,462
+     - +627
+     - -57
+     - not run
+   * - ``slv_stats_acc``
+     - 10,323
+     - 2,984
+     - 2,382
+     - +12
+     - -60
+     - not run
+   * - ``slv_lane_quality``
+     - 33,459
+     - 8,269
+     - 4,913
+     - +8
+     - -312
+     - not run
    * - ``slv_top``
      - 5,241,909
      - 504,781
@@ -232,6 +260,17 @@ not synthesized again after that change. At commit eae4b94, the first with the d
 2,291,693 cells and +64 ps, and before the detection order, at commit bae3609,
 2,056,684 cells and +39 ps.
 
+The rows of ``slv_irc``, ``slv_irc_store``, ``slv_stats_acc`` and
+``slv_lane_quality`` were measured at commit ``baf4d0d``, the commit that adds
+the interference rejection, each with ``make synth SYNTH_TOP=<unit> NPROC=2``.
+The statistics accumulator and the lane quality unit are sub-units of
+``slv_stats`` and ``slv_lane`` and are listed because the statistics records
+now carry the whitening exponent and the accumulator weights the squares of
+each tile. The whitening store holds eight ``fakeram7_256x256`` macros
+(22,015 um²), which are most of its area. The latest path of ``slv_irc`` runs
+from the beat counter of the drain (``irc_issue_q``) into the first product stage of the
+column unit. None of the four was built for speed.
+
 .. list-table:: Latest path of the layout estimate
    :header-rows: 1
 
@@ -279,6 +318,22 @@ not synthesized again after that change. At commit eae4b94, the first with the d
      - ``g_lane[1].u_lane.out_lane_rd_ptr_q[0]``
      - ``g_lane[1].u_lane.out_lane_slot_q[0][213]``
      - 22
+   * - ``slv_irc``
+     - ``irc_issue_q[1]``
+     - ``u_wcol.g_row[2].g_elem[1].wcol_ri_s1[30]``
+     - 44
+   * - ``slv_irc_store``
+     - ``ws_wr_en``
+     - ``g_macro[0].u_ram.g_macro.u_macro/addr_in[7]``
+     - 4
+   * - ``slv_stats_acc``
+     - ``ac_u2_shift_q[1]``
+     - ``ac_u3_data_q[44]``
+     - 45
+   * - ``slv_lane_quality``
+     - ``lq_p4_vec_q[1]``
+     - ``lq_sig_acc_q[279]``
+     - 46
    * - ``slv_top``
      - ``u_stats.u_form.u_div_sinr.div_den_q[0]``
      - ``u_stats.u_form.u_div_sinr.div_rem_q[37]``
@@ -420,6 +475,10 @@ Units above 40,000 cells
 
 ``slv_output`` synthesizes to 40,093 cells for layout. It is only just over
 the limit, so it is laid out whole.
+
+The covariance unit ``slv_irc`` (45,028 cells for layout) and the channel
+store that contains it (60,893 cells) are laid out whole as well, and both
+pass (see Covariance unit and whitening store).
 
 .. list-table:: Sub-units laid out in place of a large unit
    :header-rows: 1
@@ -595,6 +654,30 @@ separately below and are not part of ``make pnr``. ``slv_qr_lead`` and
 ``slv_qr_front`` are past the limit as well, but they are default units of
 ``make pnr``.
 
+Covariance unit and whitening store
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The covariance unit ``slv_irc`` is laid out whole, so it holds all of its own
+paths, and its sub-units ``slv_irc_chol``, ``slv_irc_rsqrt`` and
+``slv_irc_wcol`` are not laid out alone. Its worst path from register to
+register after routing is a complex update of the factorization
+(``u_chol.chol_cu_dst_s2`` to ``u_chol.chol_im_q``, +329 ps at WC), and its
+worst path from input to output runs from the channel TUSER to the clear
+enable of the whitening store (``irc_in_user[9]`` to ``ws_clr_en``, +340 ps).
+Inside the channel store the unit's inputs come after the admission logic,
+and the worst setup slack at WC of ``slv_chan_store`` (+104 ps) is on that
+kind of path, from ``s_ch_tuser[13]`` to ``cs_ws_clr_prb[0]``. It is the
+smallest setup margin of the four new layouts. The hold slack of 3 ps at BC
+of the channel store is the smallest hold margin of every laid-out unit.
+
+The whitening store ``slv_irc_store`` holds a 266-bit entry per PRB in two
+banks, each split by PRB into two halves of 256 entries and each entry into
+two macro columns, which gives eight ``fakeram7_256x256`` macros. The upper
+column holds only the top 10 bits of an entry. The valid bits of both banks
+(546) are flops. The store has little logic, and its worst setup slack at WC
+is +1,164 ps, from the read address to the valid bit of the read
+(``ws_rd_prb[2]`` to ``ws_rd_valid``).
+
 Passing a layout
 ~~~~~~~~~~~~~~~~
 
@@ -637,6 +720,15 @@ unchanged. ``slv_qr_out`` was in both calls and stopped at pin placement in
 the first, before its utilization was set. Their hold buffers are the ``hold``
 instances left in the routed netlist.
 
+The rows of ``slv_irc``, ``slv_irc_store``, ``slv_ingest`` and
+``slv_chan_store`` were measured by one call of ``make pnr NUM_CORES=2`` with
+``PNR_UNITS="slv_irc slv_irc_store slv_ingest slv_chan_store"`` at commit
+``baf4d0d``, which adds the interference rejection. The call took 11 min 8 s
+and at most 2.1 GB of memory. The ingest and channel store rows replace those
+of the RTL before it, which are kept in ``tools/logs/pnr.txt``. With the
+whitening the ingest has 3.8 times the cells for layout that it had, and the
+channel store, which now contains the covariance unit, 3.9 times.
+
 .. list-table:: Size after routing
    :header-rows: 1
 
@@ -665,17 +757,17 @@ instances left in the routed netlist.
      - 4,833
      - 60 %
    * - ``slv_chan_store``
-     - 15,579
-     - 39,053
-     - 9,593
-     - 48,452
-     - 47 %
+     - 60,893
+     - 102,089
+     - 22,720
+     - 55,551
+     - 48 %
    * - ``slv_ingest``
-     - 6,492
-     - 12,368
-     - 2,599
-     - 1,382
-     - 66 %
+     - 24,762
+     - 36,612
+     - 6,032
+     - 4,352
+     - 57 %
    * - ``slv_output``
      - 40,093
      - 68,958
@@ -748,6 +840,18 @@ instances left in the routed netlist.
      - 2,587
      - 3,239
      - 38 %
+   * - ``slv_irc``
+     - 45,028
+     - 57,939
+     - 7,018
+     - 6,697
+     - 53 %
+   * - ``slv_irc_store``
+     - 3,529
+     - 12,388
+     - 688
+     - 23,179
+     - 46 %
 
 .. list-table:: Worst slack, routing and equivalence
    :header-rows: 1
@@ -793,24 +897,24 @@ instances left in the routed netlist.
      - 403
      - ``make pnr``
    * - ``slv_chan_store``
-     - +499
-     - +70
-     - +843
-     - +6
-     - 36,217
+     - +104
+     - +60
+     - +593
+     - +3
+     - 104,036
      - 0
      - equivalent
-     - 495
+     - 296
      - ``make pnr``
    * - ``slv_ingest``
-     - +234
-     - +25
+     - +297
+     - +23
      - +715
-     - +7
-     - 14,051
+     - +6
+     - 42,202
      - 0
      - equivalent
-     - 133
+     - 116
      - ``make pnr``
    * - ``slv_output``
      - +887
@@ -931,6 +1035,26 @@ instances left in the routed netlist.
      - 0
      - equivalent
      - 223
+     - ``make pnr``
+   * - ``slv_irc``
+     - +329
+     - +36
+     - +708
+     - +8
+     - 62,562
+     - 0
+     - equivalent
+     - 189
+     - ``make pnr``
+   * - ``slv_irc_store``
+     - +1,164
+     - +48
+     - +1,469
+     - +8
+     - 7,836
+     - 0
+     - equivalent
+     - 63
      - ``make pnr``
 
 The run time is that of the whole target for one unit, with synthesis, the
