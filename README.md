@@ -103,12 +103,13 @@ runs `make ci`: `lint`, the tests with coverage on (`test-coverage`), `elab`,
 | Line and branch coverage of the RTL over the whole suite | 94.3% of lines, 96.2% of branches (the lines of constant functions, which run only at elaboration, count as missed), all 67 cover points of `slv_cover_chk.sv` reached | at least 90% each, every point | `make test-coverage`, `make coverage` |
 | Proofs of order, exact latency, credit and loss on the dispatcher and output unit | pass, unbounded (k-induction) | pass | `make formal` |
 | Mutants, 42 one-line faults | 38 killed, 2 waived as equivalent in use, 2 proved equivalent | every fault killed, proved equivalent or at most 2 waived | `make mutants` |
-| Layout of 17 units and sub-units (table in `doc/synthesis.rst`) | every net routed, no router DRC violation, each routed netlist equivalent to its RTL, no negative setup or hold slack at WC and BC but for the QR engine's leader unit, which misses setup at WC by 63 ps from input to output | no violation, no negative slack | `make pnr` |
+| Layout of 19 units and sub-units (table in `doc/synthesis.rst`) | every net routed, no router DRC violation, each routed netlist equivalent to its RTL, no negative setup or hold slack at WC and BC but for the QR engine's leader unit, which misses setup at WC by 63 ps from input to output | no violation, no negative slack | `make pnr` |
 | Netlist of `slv_top` from X in four states, former complex QR engine | control outputs known from the release, one top-level test of one PRB passes against the model | both | `make gatesim` |
 
 The lane and the statistics unit are laid out by the sub-units that hold
 their deepest paths, the QR engine by its leader, front-end and output units,
-and the units under 40,000 cells whole (`doc/synthesis.rst`). Figures of
+the units under 40,000 cells whole, and the covariance unit and the channel
+store that contains it whole as well (`doc/synthesis.rst`). Figures of
 `make pnr`, `make synth` and `make gatesim` were taken at the commits that
 `doc/synthesis.rst` and `tools/README.rst` name. The test figures were
 measured on the real-valued QR engine (`doc/acceptance.rst`).
