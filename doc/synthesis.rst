@@ -206,11 +206,11 @@ in the output unit.
      - -312
      - not run
    * - ``slv_top``
-     - 5,241,909
-     - 504,781
-     - 651,391
-     - -61
-     - -1,072
+     - 5,282,163
+     - 511,908
+     - 679,341
+     - -5
+     - -871
      - not run
 
 The ``slv_qr`` and ``slv_top`` rows are of the real-valued QR engine. The
@@ -227,14 +227,16 @@ RTL. On the RTL with one module per follower, before the followers were
 written as loops, the speed build (``make synth SYNTH_TOP=slv_qr
 SYNTH_GOAL=speed``) reached 2,619 ps with 1,181,464 cells, limited by the main
 leader unit's pair cycle in cycle 1 (``route_hit_q`` to ``lead_val_q``, 46
-cells). The ``slv_top`` row was measured with ``make synth NPROC=8`` at commit
-``88a075c``, in 21 min 10 s and 17.6 GB of memory. The ``slv_lane`` row is of
+cells). The ``slv_top`` row was measured with ``make synth NPROC=4`` at commit
+``baf4d0d``, which adds the interference rejection, in 18 min 45 s and 16.9 GB
+of memory. At commit ``88a075c``, before it, ``make synth NPROC=8`` gave
+5,241,909 cells and -61 ps in 21 min 10 s and 17.6 GB. The ``slv_lane`` row is of
 the former complex engine (``slv_qr_sort``, ``slv_qr_order``,
 ``slv_cordic_pair`` and ``slv_cordic_dir``, now removed) and has not been
 measured again.
 
-With three engines ``slv_top`` has 5,241,909 cells, 2.1 times as many as at
-commit aba6642, and misses the clock by the layout estimate (see Open timing
+With three engines and the interference rejection ``slv_top`` has 5,282,163
+cells, 2.1 times as many as at commit aba6642, and misses the clock by the layout estimate (see Open timing
 misses). On the RTL with one module per follower it had 5,350,363 cells and
 -102 ps, and 5,419,148 cells and -71 ps once the leader units' copies of the
 step-start flag were kept apart.
@@ -336,21 +338,24 @@ column unit. None of the four was built for speed.
      - 46
    * - ``slv_top``
      - ``u_stats.u_form.u_div_sinr.div_den_q[0]``
-     - ``u_stats.u_form.u_div_sinr.div_rem_q[37]``
-     - 55
+     - ``u_stats.u_form.u_div_sinr.div_rem_q[16]``
+     - 56
 
 Open timing misses
 ------------------
 
-``slv_top`` with the real-valued QR engine misses 2.713 ns at the slow corner
-by 61 ps by the layout estimate (``make synth``). Its latest path is a step of
-the SINR divider of the statistics unit (``div_den_q`` to ``div_rem_q``, 55
-cells), which closes in the layout of ``slv_stats_form`` at both corners. The
-leader units' first pair cycle, the latest path of ``slv_qr`` alone at commit
-``88a075c`` (+2 ps), is not the latest path of ``slv_top`` in this build. This
-is the third synthesis of ``slv_top`` with the real-valued engine, after -102
-ps and -71 ps on the RTL with one module per follower, whose latest paths were
-that pair cycle and the EVM divider. ``slv_top`` has not been built with a
+``slv_top`` with the real-valued QR engine and the interference rejection
+misses 2.713 ns at the slow corner by 5 ps by the layout estimate
+(``make synth`` at commit ``baf4d0d``). Its latest path is a step of the SINR
+divider of the statistics unit (``div_den_q`` to ``div_rem_q``, 56 cells),
+which closes in the layout of ``slv_stats_form`` at both corners. The same
+divider step was the latest path at commit ``88a075c``, before the
+interference rejection, with -61 ps. The leader units' first pair cycle, the
+latest path of ``slv_qr`` alone at commit ``88a075c`` (+2 ps), is not the
+latest path of ``slv_top`` in either build. This is the fourth synthesis of
+``slv_top`` with the real-valued engine, after -102 ps and -71 ps on the RTL
+with one module per follower, whose latest paths were that pair cycle and the
+EVM divider, and -61 ps at commit ``88a075c``. ``slv_top`` has not been built with a
 higher effort or for speed, and the miss is open. No other row of the table of
 size and setup slack misses by the layout estimate. Before the new engine the
 shortest margins were those of ``slv_kbest`` (0 ps) and ``slv_top`` (1 ps) at

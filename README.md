@@ -99,7 +99,7 @@ runs `make ci`: `lint`, the tests with coverage on (`test-coverage`), `elab`,
 | Last-two-level LLRs at the clip value with the column-1 alternatives, against the model without them | 0 against 9.9% (16-QAM), 0 against 11.5% (64-QAM), 6.5% against 20.3% (256-QAM) | at most half | `make test` (`test_top_counter.py`) |
 | One layer against py3gpp's demodulator | within 0.63 LSB | within quantization | `make test` (`test_accept_py3gpp.py`) |
 | Synthesis of `slv_qr`, slow corner, 2.713 ns | 1,045,163 cells, +59 ps by the layout estimate | no negative slack, 650,000 cells | `make synth SYNTH_TOP=slv_qr` |
-| Synthesis of `slv_top`, slow corner, 2.713 ns | 5,241,909 cells, -61 ps by the layout estimate | no negative slack | `make synth` |
+| Synthesis of `slv_top`, slow corner, 2.713 ns | 5,282,163 cells, -5 ps by the layout estimate | no negative slack | `make synth` |
 | Line and branch coverage of the RTL over the whole suite | 94.3% of lines, 96.2% of branches (the lines of constant functions, which run only at elaboration, count as missed), all 67 cover points of `slv_cover_chk.sv` reached | at least 90% each, every point | `make test-coverage`, `make coverage` |
 | Proofs of order, exact latency, credit and loss on the dispatcher and output unit | pass, unbounded (k-induction) | pass | `make formal` |
 | Mutants, 42 one-line faults | 38 killed, 2 waived as equivalent in use, 2 proved equivalent | every fault killed, proved equivalent or at most 2 waived | `make mutants` |
@@ -121,7 +121,7 @@ measured on the real-valued QR engine (`doc/acceptance.rst`).
 | The QR engine takes 1,045,163 cells per lane against a budget of 650,000, a miss by 61% (`make synth SYNTH_TOP=slv_qr`) | Every coordinate of the rotation arrays is a carry-save follower with two micro-step trees and a compensation tree, so that no carry-propagate add falls in a step's cycles |
 | The QR engine is laid out only by its leader, front-end and output units, and the leader unit misses setup at WC by 63 ps on a path from input to output (`make pnr`) | The follower arrays (about 730,000 cells) and the conversion units have no sub-module small enough for the layout flow here, and the leader unit's failing path runs through the array in the engine, where its ports are not timed at 0.30 of the period. Its paths from register to register close with 208 ps |
 | BER ratio 1.31 at 64-QAM and 22 dB against 1.25 on the ten-times sample of the detection order study with the engine's bit-exact model (`make order-study`) | The floating-point real SQRD order gives 1.32 at this point, so the loss comes from the order and the K=10 search and not from the engine's arithmetic. The acceptance test's own vectors give 1.00 there |
-| `slv_top` misses 2.713 ns by 61 ps by the layout estimate (`make synth`), on a step of the statistics unit's SINR divider, after -102 and -71 ps in two earlier builds with the real-valued engine | The path closes in the layout of `slv_stats_form`. `slv_top` has not been built with a higher effort or for speed |
+| `slv_top` misses 2.713 ns by 5 ps by the layout estimate (`make synth`), on a step of the statistics unit's SINR divider, after -102, -71 and -61 ps in three earlier builds with the real-valued engine | The path closes in the layout of `slv_stats_form`. `slv_top` has not been built with a higher effort or for speed |
 | The netlist test was not run with the real-valued QR engine (`make gatesim`) | The netlist of `slv_top` has 5.4 million cells, and at 2.5 million the simulator already took about 18 GB of the machine's 24 GB |
 | The netlist runs only the short top-level test (one PRB, about 500 cycles) | The netlist simulates at about 0.7 cycles per second in about 18 GB, so the full-symbol test (3,800 cycles) runs on the RTL only |
 | `make pnr` was not run after the counter-hypothesis, dropped-record and third-lane changes but for the QR engine's units, and the modules `slv_kbest_alt` and `slv_kbest_rank` are not among the layout units | The changed units were synthesized (`doc/synthesis.rst`). The layout figures above are from the commits named there |
