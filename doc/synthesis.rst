@@ -236,7 +236,8 @@ the former complex engine (``slv_qr_sort``, ``slv_qr_order``,
 measured again.
 
 With three engines and the interference rejection ``slv_top`` has 5,282,163
-cells, 2.1 times as many as at commit aba6642, and misses the clock by the layout estimate (see Open timing
+cells, 2.1 times as many as at commit aba6642, and misses the clock by the
+layout estimate (see Open timing
 misses). On the RTL with one module per follower it had 5,350,363 cells and
 -102 ps, and 5,419,148 cells and -71 ps once the leader units' copies of the
 step-start flag were kept apart.
@@ -270,8 +271,8 @@ The statistics accumulator and the lane quality unit are sub-units of
 now carry the whitening exponent and the accumulator weights the squares of
 each tile. The whitening store holds eight ``fakeram7_256x256`` macros
 (22,015 um²), which are most of its area. The latest path of ``slv_irc`` runs
-from the beat counter of the drain (``irc_issue_q``) into the first product stage of the
-column unit. None of the four was built for speed.
+from the beat counter of the drain (``irc_issue_q``) into the first product
+stage of the column unit. None of the four was built for speed.
 
 .. list-table:: Latest path of the layout estimate
    :header-rows: 1
@@ -673,7 +674,7 @@ Inside the channel store the unit's inputs come after the admission logic,
 and the worst setup slack at WC of ``slv_chan_store`` (+104 ps) is on that
 kind of path, from ``s_ch_tuser[13]`` to ``cs_ws_clr_prb[0]``. It is the
 smallest setup margin of the four new layouts. The hold slack of 3 ps at BC
-of the channel store is the smallest hold margin of every laid-out unit.
+of the channel store is the smallest hold margin of all laid-out units.
 
 The whitening store ``slv_irc_store`` holds a 266-bit entry per PRB in two
 banks, each split by PRB into two halves of 256 entries and each entry into
@@ -730,9 +731,9 @@ The rows of ``slv_irc``, ``slv_irc_store``, ``slv_ingest`` and
 ``PNR_UNITS="slv_irc slv_irc_store slv_ingest slv_chan_store"`` at commit
 ``baf4d0d``, which adds the interference rejection. The call took 11 min 8 s
 and at most 2.1 GB of memory. The ingest and channel store rows replace those
-of the RTL before it, which are kept in ``tools/logs/pnr.txt``. With the
-whitening the ingest has 3.8 times the cells for layout that it had, and the
-channel store, which now contains the covariance unit, 3.9 times.
+of the earlier RTL, which are kept in ``tools/logs/pnr.txt``. With the
+whitening the ingest has 3.8 times the cells for layout of its former row, and
+the channel store, which now contains the covariance unit, 3.9 times.
 
 .. list-table:: Size after routing
    :header-rows: 1
