@@ -177,6 +177,34 @@ in the output unit.
      - +39
      - +245
      - 914
+   * - ``slv_irc``
+     - 45,646
+     - 5,578
+     - 5,743
+     - +105
+     - -96
+     - not run
+   * - ``slv_irc_store``
+     - 3,525
+     - 550
+     - 22,462
+     - +627
+     - -57
+     - not run
+   * - ``slv_stats_acc``
+     - 10,323
+     - 2,984
+     - 2,382
+     - +12
+     - -60
+     - not run
+   * - ``slv_lane_quality``
+     - 33,459
+     - 8,269
+     - 4,913
+     - +8
+     - -312
+     - not run
    * - ``slv_top``
      - 5,185,127
      - 504,452
@@ -209,7 +237,10 @@ written as loops, the speed build (``make synth SYNTH_TOP=slv_qr
 SYNTH_GOAL=speed``) reached 2,619 ps with 1,181,464 cells, limited by the main
 leader unit's pair cycle in cycle 1 (``route_hit_q`` to ``lead_val_q``, 46
 cells). The ``slv_top`` row was measured with ``make synth NPROC=4`` at commit
-``70c0958``, in 25 min 35 s and 16.8 GB of memory. The ``slv_lane`` row is of
+``70c0958``, in 25 min 35 s and 16.8 GB of memory. At commit ``baf4d0d``,
+which adds the interference rejection to the RTL of commit ``1f52826`` (without
+the divider change below), it had 5,282,163 cells and -5 ps on a step of the
+SINR divider, in 18 min 45 s and 16.9 GB. The ``slv_lane`` row is of
 the former complex engine (``slv_qr_sort``, ``slv_qr_order``,
 ``slv_cordic_pair`` and ``slv_cordic_dir``, now removed) and has not been
 measured again. On the RTL of commit ``1f52826``, before the divider change
@@ -248,6 +279,17 @@ lane quality unit into its signal energy sum. At commit afcfb3b ``slv_top`` had
 not synthesized again after that change. At commit eae4b94, the first with the detection order, it had
 2,291,693 cells and +64 ps, and before the detection order, at commit bae3609,
 2,056,684 cells and +39 ps.
+
+The rows of ``slv_irc``, ``slv_irc_store``, ``slv_stats_acc`` and
+``slv_lane_quality`` were measured at commit ``baf4d0d``, the commit that adds
+the interference rejection, each with ``make synth SYNTH_TOP=<unit> NPROC=2``.
+The statistics accumulator and the lane quality unit are sub-units of
+``slv_stats`` and ``slv_lane`` and are listed because the statistics records
+now carry the whitening exponent and the accumulator weights the squares of
+each tile. The whitening store holds eight ``fakeram7_256x256`` macros
+(22,015 um²), which are most of its area. The latest path of ``slv_irc`` runs
+from the beat counter of the drain (``irc_issue_q``) into the first product
+stage of the column unit. None of the four was built for speed.
 
 .. list-table:: Latest path of the layout estimate
    :header-rows: 1
@@ -296,6 +338,22 @@ not synthesized again after that change. At commit eae4b94, the first with the d
      - ``g_lane[1].u_lane.out_lane_rd_ptr_q[0]``
      - ``g_lane[1].u_lane.out_lane_slot_q[0][213]``
      - 22
+   * - ``slv_irc``
+     - ``irc_issue_q[1]``
+     - ``u_wcol.g_row[2].g_elem[1].wcol_ri_s1[30]``
+     - 44
+   * - ``slv_irc_store``
+     - ``ws_wr_en``
+     - ``g_macro[0].u_ram.g_macro.u_macro/addr_in[7]``
+     - 4
+   * - ``slv_stats_acc``
+     - ``ac_u2_shift_q[1]``
+     - ``ac_u3_data_q[44]``
+     - 45
+   * - ``slv_lane_quality``
+     - ``lq_p4_vec_q[1]``
+     - ``lq_sig_acc_q[279]``
+     - 46
    * - ``slv_top``
      - ``g_lane[2].u_lane.u_qr.qr_main_idx_q[1]``
      - ``g_lane[2].u_lane.u_qr.u_tail_cols.cols_pair_q[20][31]``
@@ -441,6 +499,10 @@ Units above 40,000 cells
 
 ``slv_output`` synthesizes to 40,129 cells for layout. It is only just over
 the limit, so it is laid out whole.
+
+The covariance unit ``slv_irc`` (45,028 cells for layout) and the channel
+store that contains it (60,893 cells) are laid out whole as well, and both
+pass (see Covariance unit and whitening store).
 
 .. list-table:: Sub-units laid out in place of a large unit
    :header-rows: 1
@@ -667,6 +729,30 @@ separately below and are not part of ``make pnr``. ``slv_qr_lead`` and
 ``slv_qr_front`` are past the limit as well, but they are default units of
 ``make pnr``.
 
+Covariance unit and whitening store
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The covariance unit ``slv_irc`` is laid out whole, so it holds all of its own
+paths, and its sub-units ``slv_irc_chol``, ``slv_irc_rsqrt`` and
+``slv_irc_wcol`` are not laid out alone. Its worst path from register to
+register after routing is a complex update of the factorization
+(``u_chol.chol_cu_dst_s2`` to ``u_chol.chol_im_q``, +329 ps at WC), and its
+worst path from input to output runs from the channel TUSER to the clear
+enable of the whitening store (``irc_in_user[9]`` to ``ws_clr_en``, +340 ps).
+Inside the channel store the unit's inputs come after the admission logic,
+and the worst setup slack at WC of ``slv_chan_store`` (+104 ps) is on that
+kind of path, from ``s_ch_tuser[13]`` to ``cs_ws_clr_prb[0]``. It is the
+smallest setup margin of the four new layouts. The hold slack of 3 ps at BC
+of the channel store is the smallest hold margin of all laid-out units.
+
+The whitening store ``slv_irc_store`` holds a 266-bit entry per PRB in two
+banks, each split by PRB into two halves of 256 entries and each entry into
+two macro columns, which gives eight ``fakeram7_256x256`` macros. The upper
+column holds only the top 10 bits of an entry. The valid bits of both banks
+(546) are flops. The store has little logic, and its worst setup slack at WC
+is +1,164 ps, from the read address to the valid bit of the read
+(``ws_rd_prb[2]`` to ``ws_rd_valid``).
+
 Passing a layout
 ~~~~~~~~~~~~~~~~
 
@@ -740,6 +826,15 @@ at 50 %. It closes with +90 ps of setup and +51 ps of hold slack at WC and
 violation and an equivalent netlist, in 134 s. Its worst setup paths at WC
 are +154 ps from register to register and +90 ps from the shift selects.
 
+The rows of ``slv_irc``, ``slv_irc_store``, ``slv_ingest`` and
+``slv_chan_store`` were measured by one call of ``make pnr NUM_CORES=2`` with
+``PNR_UNITS="slv_irc slv_irc_store slv_ingest slv_chan_store"`` at commit
+``baf4d0d``, which adds the interference rejection. The call took 11 min 8 s
+and at most 2.1 GB of memory. The ingest and channel store rows replace those
+of the earlier RTL, which are kept in ``tools/logs/pnr.txt``. With the
+whitening the ingest has 3.8 times the cells for layout of its former row, and
+the channel store, which now contains the covariance unit, 3.9 times.
+
 .. list-table:: Size after routing
    :header-rows: 1
 
@@ -768,17 +863,17 @@ are +154 ps from register to register and +90 ps from the shift selects.
      - 4,924
      - 61 %
    * - ``slv_chan_store``
-     - 15,579
-     - 39,053
-     - 9,593
-     - 48,452
-     - 47 %
+     - 60,893
+     - 102,089
+     - 22,720
+     - 55,551
+     - 48 %
    * - ``slv_ingest``
-     - 6,492
-     - 12,368
-     - 2,599
-     - 1,382
-     - 66 %
+     - 24,762
+     - 36,612
+     - 6,032
+     - 4,352
+     - 57 %
    * - ``slv_output``
      - 40,129
      - 69,165
@@ -881,6 +976,18 @@ are +154 ps from register to register and +90 ps from the shift selects.
      - 0
      - 1,072
      - 43 %
+   * - ``slv_irc``
+     - 45,028
+     - 57,939
+     - 7,018
+     - 6,697
+     - 53 %
+   * - ``slv_irc_store``
+     - 3,529
+     - 12,388
+     - 688
+     - 23,179
+     - 46 %
 
 .. list-table:: Worst slack, routing and equivalence
    :header-rows: 1
@@ -926,24 +1033,24 @@ are +154 ps from register to register and +90 ps from the shift selects.
      - 154
      - ``make pnr``
    * - ``slv_chan_store``
-     - +499
-     - +70
-     - +843
-     - +6
-     - 36,217
+     - +104
+     - +60
+     - +593
+     - +3
+     - 104,036
      - 0
      - equivalent
-     - 495
+     - 296
      - ``make pnr``
    * - ``slv_ingest``
-     - +234
-     - +25
+     - +297
+     - +23
      - +715
-     - +7
-     - 14,051
+     - +6
+     - 42,202
      - 0
      - equivalent
-     - 133
+     - 116
      - ``make pnr``
    * - ``slv_output``
      - +881
@@ -1115,6 +1222,26 @@ are +154 ps from register to register and +90 ps from the shift selects.
      - equivalent
      - 90
      - ``make pnr``, misses setup at WC
+   * - ``slv_irc``
+     - +329
+     - +36
+     - +708
+     - +8
+     - 62,562
+     - 0
+     - equivalent
+     - 189
+     - ``make pnr``
+   * - ``slv_irc_store``
+     - +1,164
+     - +48
+     - +1,469
+     - +8
+     - 7,836
+     - 0
+     - equivalent
+     - 63
+     - ``make pnr``
 
 The run time is that of the whole target for one unit, with synthesis, the
 layout and the equivalence check. ``tools/logs/pnr.txt`` has the step times

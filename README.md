@@ -114,17 +114,18 @@ runs `make ci`: `lint`, the tests with coverage on (`test-coverage`), `elab`,
 | Interference rejection with R = nvar I against the plain path, 16/64/256-QAM | mean LLR difference 0.21 / 0.29 / 1.50, above 2 in 0.42% / 3.14% / 12.4%, opposite signs 0 / 0 / 0.25% | at most 1 / 2 / 3, 3% / 8% / 20%, 0.5% (Covariance unit chapter) | `make test` (`test_accept_irc.py`) |
 | Synthesis of `slv_irc`, slow corner, 2.713 ns | 45,646 cells, +105 ps by the layout estimate | no negative slack | `make synth SYNTH_TOP=slv_irc` |
 | Synthesis of `slv_qr`, slow corner, 2.713 ns | 1,075,063 cells, +49 ps by the layout estimate | no negative slack, 650,000 cells | `make synth SYNTH_TOP=slv_qr` |
-| Synthesis of `slv_top`, slow corner, 2.713 ns | 5,185,127 cells, +0.5 ps by the layout estimate | no negative slack | `make synth` |
+| Synthesis of `slv_top`, slow corner, 2.713 ns | 5,185,127 cells, +0.5 ps by the layout estimate, before interference rejection; with interference rejection but without the statistics divider's registered trial, 5,282,163 cells and -5 ps | no negative slack | `make synth` |
 | Line and branch coverage of the RTL over the whole suite | 94.3% of lines, 96.2% of branches (the lines of constant functions, which run only at elaboration, count as missed), all 67 cover points of `slv_cover_chk.sv` reached | at least 90% each, every point | `make test-coverage`, `make coverage` |
 | Proofs of order, exact latency, credit and loss on the dispatcher and output unit | pass, unbounded (k-induction) | pass | `make formal` |
 | Mutants, 42 one-line faults | 38 killed, 2 waived as equivalent in use, 2 proved equivalent | every fault killed, proved equivalent or at most 2 waived | `make mutants` |
-| Layout of 22 units and sub-units (table in `doc/synthesis.rst`) | every net routed, no router DRC violation, each routed netlist equivalent to its RTL, no negative setup or hold slack at WC and BC but for one row of the QR engine's conversion unit, which misses setup at WC by 966 ps from input to output | no violation, no negative slack | `make pnr` |
+| Layout of 24 units and sub-units (table in `doc/synthesis.rst`) | every net routed, no router DRC violation, each routed netlist equivalent to its RTL, no negative setup or hold slack at WC and BC but for one row of the QR engine's conversion unit, which misses setup at WC by 966 ps from input to output | no violation, no negative slack | `make pnr` |
 | Netlist of `slv_top` from X in four states, without timing | control outputs known from the release, and the one-PRB and the full-symbol top-level tests replayed on it match the model, in 4 min 26 s and at most 9.2 GB on the netlist of `make synth` (6.1 GB on the lighter one of `make gatesim-synth`) | both, on the 24 GB machine | `make gatesim` |
 
 The lane and the statistics unit are laid out by the sub-units that hold
 their deepest paths, the QR engine by its leader, front-end and output units,
-a follower column of the main array and one row of its conversion unit, and
-the units under 40,000 cells whole (`doc/synthesis.rst`). Figures of
+a follower column of the main array and one row of its conversion unit, the
+units under 40,000 cells whole, and the covariance unit and the channel store
+that contains it whole as well (`doc/synthesis.rst`). Figures of
 `make pnr`, `make synth` and `make gatesim` were taken at the commits that
 `doc/synthesis.rst` and `tools/README.rst` name. The test figures were
 measured on the real-valued QR engine (`doc/acceptance.rst`).
