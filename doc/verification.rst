@@ -590,7 +590,7 @@ is not reached.
 Mutants
 -------
 
-``dv/mutants/mutants.csv`` lists 42 deliberate test bugs: one-line faults in
+``dv/mutants/mutants.csv`` lists 48 deliberate test bugs: one-line faults in
 the RTL, drawn with ``shuf`` by ``dv/mutants/draw_mutants.py`` from the
 units' sources (three per unit in the first draw, half in control logic),
 each with its old text, new text and the unit test that must catch it.
@@ -776,6 +776,115 @@ Otherwise the row is simulated like any other, and it fails if it survives.
 The equivalence checker of the team's flow refused the RTL of the design
 and of the mutated copy, and compares only netlists, so these proofs run in
 eqy.
+
+A fifth draw (seed name ``mutant_draw_irc``) added rows 48 to 53 for
+interference rejection, in one call of ``draw_mutants.py`` with two rows per
+group of sources. The generated tables ``slv_irc_seed.v`` and
+``slv_irc_sched.v`` were not drawn from. The whitening store is instantiated
+only in ``slv_top.v``, so its rows name the top-level test. The draw gave
+three rows of control logic and three of the datapath, and the table now holds
+48 rows, 25 of control logic and 23 of the datapath.
+
+.. list-table:: Draw ``mutant_draw_irc``
+   :header-rows: 1
+
+   * - Sources in ``rtl/front/``
+     - Unit
+     - Test in ``dv/tests/``
+     - Rows
+   * - ``slv_irc.v``, ``slv_irc_chol.v``, ``slv_irc_rsqrt.v``,
+       ``slv_irc_wcol.v``
+     - ``irc``
+     - ``unit/irc/test_irc.py``
+     - 48, 49
+   * - ``slv_irc_whiten.v``
+     - ``irc_whiten``
+     - ``unit/irc_whiten/test_irc_whiten.py``
+     - 50, 51
+   * - ``slv_irc_store.v``
+     - ``irc_whiten``
+     - ``top/test_top_irc.py``
+     - 52, 53
+
+Rows 48 to 53 were run alone with ``run_mutants.py`` on two jobs and an
+active-units file that lists ``irc`` and ``irc_whiten``, and took 250 s. On
+the unmodified RTL the three tests pass, with 23 tests in ``test_irc.py``, 1
+in ``test_irc_whiten.py`` and 14 in ``test_top_irc.py``.
+
+.. list-table:: Run of rows 48 to 53
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Fault
+     - Result
+   * - 48
+     - ``slv_irc_chol.v:521``
+     - ``chol_cu_dvalid_s3`` reset to 1
+     - survived
+   * - 49
+     - ``slv_irc.v:261``
+     - a PRB's bad flag kept only while every later tile beat is wrong as
+       well
+     - killed by ``misplaced_covariance``
+   * - 50
+     - ``slv_irc_whiten.v:162``
+     - the real part saturated from ``SAMPLE_MAX`` upward instead of above it
+     - proved equivalent
+   * - 51
+     - ``slv_irc_whiten.v:50``
+     - ``wh_valid_a`` reset to 1
+     - killed by ``whiten_random``
+   * - 52
+     - ``slv_irc_store.v:71``
+     - a swap clears the valid bits of the bank that it makes active
+     - killed by ``irc_packet_ahead_and_late``
+   * - 53
+     - ``slv_irc_store.v:51``
+     - ``ws_act_bank_q`` reset to 1
+     - survived
+
+Row 51 raises the output valid flag in the first cycle after reset, when the
+bench expects none. Row 52 leaves the bank that the commit makes active
+without valid entries, so the whitened tiles of the slot are erased.
+
+Row 48 survived. Its flag writes only ``chol_diag_q``, and a start loads
+every entry of ``chol_diag_q`` before the first pivot is read, so the faulty
+reset value changes a pivot that is never used. ``mutant_48.eqy`` and the
+harness ``slv_irc_mutant_harness.v`` set up a proof in the way of rows 41
+and 44. The harness compares the writes of ``chol_k_q`` and ``chol_y_q``
+only with their write enables. Its probes are left undriven and are
+connected to the unit's nets by the proof script after flattening. The cut
+nets are the complex unit's stage 2 fields and diagonal term,
+``chol_load_value_q``, ``chol_place_q``, ``chol_floor_q`` and the schedule
+outputs. The script checks that none of them lies in the fan-out of the flag
+and that the flag reaches the unit's outputs only through those writes and
+the floor flag. The k write, which carries the floor flag, is proved in about 20 s,
+and the proof fails as it should with the diagonal check removed from the
+flag's next state. The y write passes through the two multipliers of the
+reciprocal square root, and its partition did not finish within its 600 s
+limit. The row's note does not claim a proof, so the row stays open.
+
+Row 53 swaps the roles of the two banks from reset on. Every write, clear
+and swap then follows the other bank, so the store differs from the design
+only when a read returns an entry whose valid bit is clear, and then only by
+the power-up contents of the macro that is read. The ingest takes the
+exponent of such an entry only into the descriptor of a tile that the tile
+check erases. No test catches the row, and eqy matches registers and macros
+by name, so a proof of this row would have to map each bank onto the other.
+The row stays open.
+
+Rows 48 and 53 are neither killed nor proved, and the table has no waiver
+left, so neither ``irc`` nor ``irc_whiten`` is listed in
+``active_units.txt``.
+
+Row 50 is proved with eqy through ``mutant_50.eqy``. The changed line lies in
+combinational logic that reaches ``wh_out_y`` alone, through no register,
+which the script checks. The proof turns every register into an input and an
+output (``expose -evert-dff``) and compares ``wh_out_y`` for every state and
+input, because a change in combinational logic is equivalent when the next
+state and the outputs agree for every state. It takes 8 s and fails as it
+should with the bound lowered to ``SAMPLE_MAX - 1``.
 
 Formal proofs
 -------------
