@@ -777,6 +777,12 @@ The equivalence checker of the team's flow refused the RTL of the design
 and of the mutated copy, and compares only netlists, so these proofs run in
 eqy.
 
+Row 10 left the table when interference rejection renamed the write-side
+handshake of the channel store (``cs_accept`` to ``cs_out_accept``), so its
+line no longer exists. Row 47 holds the same fault on the renamed line. It
+was written by hand from row 10 rather than drawn, and it joined CI with the
+channel store's other rows.
+
 A fifth draw (seed name ``mutant_draw_irc``) added rows 48 to 53 for
 interference rejection, in one call of ``draw_mutants.py`` with two rows per
 group of sources. The generated tables ``slv_irc_seed.v`` and
