@@ -117,7 +117,8 @@ runs `make ci`: `lint`, the tests with coverage on (`test-coverage`), `elab`,
 | Synthesis of `slv_top`, slow corner, 2.713 ns | 5,185,127 cells, +0.5 ps by the layout estimate, before interference rejection; with interference rejection but without the statistics divider's registered trial, 5,282,163 cells and -5 ps | no negative slack | `make synth` |
 | Line and branch coverage of the RTL over the whole suite | 94.3% of lines, 96.2% of branches (the lines of constant functions, which run only at elaboration, count as missed), all 67 cover points of `slv_cover_chk.sv` reached | at least 90% each, every point | `make test-coverage`, `make coverage` |
 | Proofs of order, exact latency, credit and loss on the dispatcher and output unit | pass, unbounded (k-induction) | pass | `make formal` |
-| Mutants, 42 one-line faults | 38 killed, 2 waived as equivalent in use, 2 proved equivalent | every fault killed, proved equivalent or at most 2 waived | `make mutants` |
+| Mutants, 42 one-line faults of the units in CI | 38 killed, 2 waived as equivalent in use, 2 proved equivalent | every fault killed, proved equivalent or at most 2 waived | `make mutants` |
+| Mutants of interference rejection, 6 rows drawn, not yet in CI | 3 killed, 1 proved equivalent, 2 neither killed nor proved (rows 48 and 53) | every fault killed, proved equivalent or waived | `run_mutants.py` on those rows (`doc/verification.rst`) |
 | Layout of 24 units and sub-units (table in `doc/synthesis.rst`) | every net routed, no router DRC violation, each routed netlist equivalent to its RTL, no negative setup or hold slack at WC and BC but for one row of the QR engine's conversion unit, which misses setup at WC by 966 ps from input to output | no violation, no negative slack | `make pnr` |
 | Netlist of `slv_top` from X in four states, without timing | control outputs known from the release, and the one-PRB and the full-symbol top-level tests replayed on it match the model, in 4 min 26 s and at most 9.2 GB on the netlist of `make synth` (6.1 GB on the lighter one of `make gatesim-synth`) | both, on the 24 GB machine | `make gatesim` |
 
@@ -144,4 +145,5 @@ measured on the real-valued QR engine (`doc/acceptance.rst`).
 | A covariance packet that is still arriving at the slot boundary defers the commit, and with it symbol 0, until its last beat has left the covariance unit or the unit has moved none of its beats for 80 cycles, so a long packet in progress can hold the commit for the rest of the packet | The hold keeps the last PRBs of a packet that arrived before the boundary from being dropped as late while they are still being whitened. It is not bounded to the unit's drain, and the top-level model does not model it, so the tests keep slot strobes away from covariance packets |
 | Covariance beats in swapped order, and rows of a tile out of order, are not detected in a packet with interference rejection | No field numbers the beats of a pair or the rows of a tile, as in plain packets |
 | A retag of the channel store's write bank does not clear the valid bits of the whitening store's write bank | Its tiles are erased for the missing channel anyway; the tile check then also counts them in IRC_MISMATCH |
+| Mutant rows 48 (a reset value in the covariance unit's factorization) and 53 (the reset bank of the whitening store) are neither killed nor proved equivalent, so the rows of interference rejection do not run in CI | Row 48 changes only a pivot that every start reloads before it is read; its proof stops at the 600 s limit on the reciprocal square root's multipliers. Row 53 swaps the banks' roles from reset, which shows only in the entries of PRBs whose valid bit is clear. Both waivers of the table are used |
 | The whitening arithmetic is built twice, in the covariance unit for the channel beats and in the ingest for the REs | The two units run in different places and cycles; sharing them was not attempted, at the cost of 32 multipliers |
