@@ -206,11 +206,11 @@ in the output unit.
      - -312
      - not run
    * - ``slv_top``
-     - 5,185,127
-     - 504,452
-     - 644,904
-     - +0.5
-     - -841
+     - 5,319,342
+     - 512,048
+     - 681,483
+     - +6.0
+     - -697
      - not run
 
 The ``slv_qr`` and ``slv_top`` rows are of the real-valued QR engine. The
@@ -237,7 +237,9 @@ written as loops, the speed build (``make synth SYNTH_TOP=slv_qr
 SYNTH_GOAL=speed``) reached 2,619 ps with 1,181,464 cells, limited by the main
 leader unit's pair cycle in cycle 1 (``route_hit_q`` to ``lead_val_q``, 46
 cells). The ``slv_top`` row was measured with ``make synth NPROC=4`` at commit
-``70c0958``, in 25 min 35 s and 16.8 GB of memory. At commit ``baf4d0d``,
+``f61a07b``, which holds the interference rejection, in 17 min 37 s and
+17.1 GB of memory. At commit ``70c0958``, before it, it had 5,185,127 cells
+and +0.5 ps in 25 min 35 s and 16.8 GB. At commit ``baf4d0d``,
 which adds the interference rejection to the RTL of commit ``1f52826`` (without
 the divider change below), it had 5,282,163 cells and -5 ps on a step of the
 SINR divider, in 18 min 45 s and 16.9 GB. The ``slv_lane`` row is of
@@ -248,10 +250,13 @@ below, the netlist that the netlist test simulates had 5,332,031 cells and
 -95 ps (``make synth NPROC=2``, 34 min 46 s, 14.9 GB), with its latest path on
 a step of the EVM divider.
 
-With three engines ``slv_top`` has 5,185,127 cells, 2.0 times as many as at
-commit aba6642, and meets the clock by the layout estimate with 0.5 ps to
-spare. Its four latest paths lie in the QR engine of lane 2 and have 0.5 to 11
-ps of slack. At commit ``88a075c``, before the statistics divider registered
+With three engines and the interference rejection ``slv_top`` has 5,319,342
+cells, 2.1 times as many as at commit aba6642, and meets the clock by the
+layout estimate with 6 ps to spare. Its latest path runs in the QR engine of
+lane 1, from ``qr_main_pair_q`` into a follower of the tail array (53 cells).
+Before the interference rejection, at commit ``70c0958``, it had 5,185,127
+cells and 0.5 ps to spare, and its four latest paths lay in the QR engine of
+lane 2 with 0.5 to 11 ps of slack. At commit ``88a075c``, before the statistics divider registered
 its trial difference (Quality statistics unit chapter, section Formation), it
 had 5,241,909 cells and missed the clock by 61 ps on a step of the SINR
 divider (``div_den_q`` to ``div_rem_q``, 55 cells). On the RTL with one
@@ -355,17 +360,18 @@ stage of the column unit. None of the four was built for speed.
      - ``lq_sig_acc_q[279]``
      - 46
    * - ``slv_top``
-     - ``g_lane[2].u_lane.u_qr.qr_main_idx_q[1]``
-     - ``g_lane[2].u_lane.u_qr.u_tail_cols.cols_pair_q[20][31]``
-     - 46
+     - ``g_lane[1].u_lane.u_qr.qr_main_pair_q``
+     - ``g_lane[1].u_lane.u_qr.u_tail_cols.u_followers.col_pair_q[35][31]``
+     - 53
 
 Open timing misses
 ------------------
 
 ``slv_top`` meets 2.713 ns at the slow corner by the layout estimate with
-0.5 ps to spare (``make synth NPROC=4`` at commit ``70c0958``). Its latest
-path runs from the engine's control register ``qr_main_idx_q`` into a
-follower of the tail array (46 cells), one of the control paths of the engine
+6 ps to spare (``make synth NPROC=4`` at commit ``f61a07b``). Its latest
+path runs from the engine's control register ``qr_main_pair_q`` into a
+follower of the tail array (53 cells), and at commit ``70c0958`` with 0.5 ps
+it ran from ``qr_main_idx_q`` (46 cells), one of the control paths of the engine
 that no laid-out sub-unit holds (see Units above 40,000 cells). The step of
 the statistics dividers, the latest path at commit ``88a075c`` with -61 ps
 and before that the EVM divider's with -71 ps, is no longer among the latest

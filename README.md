@@ -114,7 +114,7 @@ runs `make ci`: `lint`, the tests with coverage on (`test-coverage`), `elab`,
 | Interference rejection with R = nvar I against the plain path, 16/64/256-QAM | mean LLR difference 0.21 / 0.29 / 1.50, above 2 in 0.42% / 3.14% / 12.4%, opposite signs 0 / 0 / 0.25% | at most 1 / 2 / 3, 3% / 8% / 20%, 0.5% (Covariance unit chapter) | `make test` (`test_accept_irc.py`) |
 | Synthesis of `slv_irc`, slow corner, 2.713 ns | 45,646 cells, +105 ps by the layout estimate | no negative slack | `make synth SYNTH_TOP=slv_irc` |
 | Synthesis of `slv_qr`, slow corner, 2.713 ns | 1,075,063 cells, +49 ps by the layout estimate | no negative slack, 650,000 cells | `make synth SYNTH_TOP=slv_qr` |
-| Synthesis of `slv_top`, slow corner, 2.713 ns | 5,185,127 cells, +0.5 ps by the layout estimate, before interference rejection; with interference rejection but without the statistics divider's registered trial, 5,282,163 cells and -5 ps | no negative slack | `make synth` |
+| Synthesis of `slv_top`, slow corner, 2.713 ns | 5,319,342 cells, +6 ps by the layout estimate, with interference rejection | no negative slack | `make synth` |
 | Line and branch coverage of the RTL over the whole suite | 94.3% of lines, 96.2% of branches (the lines of constant functions, which run only at elaboration, count as missed), all 67 cover points of `slv_cover_chk.sv` reached | at least 90% each, every point | `make test-coverage`, `make coverage` |
 | Proofs of order, exact latency, credit and loss on the dispatcher and output unit | pass, unbounded (k-induction) | pass | `make formal` |
 | Mutants, 42 one-line faults of the units in CI | 38 killed, 2 waived as equivalent in use, 2 proved equivalent | every fault killed, proved equivalent or at most 2 waived | `make mutants` |
