@@ -509,8 +509,14 @@ no data, on a line of the merged file that it cannot parse and on an exclusion
 without a reason or without a match. The exclusions are listed with their
 reasons in ``dv/coverage/exclusions.csv``. The cover properties of
 ``rtl/checkers/slv_cover_chk.sv`` are counted in the same report, and a cover
-point that no run reaches fails it. CI runs the tests only once, with coverage
-on.
+point that no run reaches fails it, unless ``exclusions.csv`` lists it with
+the reason that no test can reach it yet. Such an entry fails the report as
+soon as a run reaches the point, so it leaves with the gap. Two points are
+listed, ``c_ws_write_refused`` and ``c_irc_commit_in_flight``. Both need the
+commit hold of covariance packets (Channel store chapter) to be released by
+its 80 quiet cycles or by a retag while beats are still inside the covariance
+unit, which no test drives and the top-level model does not model. CI runs the
+tests only once, with coverage on.
 
 Results
 -------

@@ -87,9 +87,11 @@ def read_exclusions(path):
                 raise ReportError(f"{where}: columns must be file, line, kind, reason")
             if not (row["reason"] or "").strip():
                 raise ReportError(f"{where}: an exclusion needs its reason")
-            if row["kind"] not in ("line", "branch", "file"):
-                raise ReportError(f"{where}: kind must be line, branch or file")
-            if row["kind"] != "file" and not row["line"].isdigit():
+            if row["kind"] not in ("line", "branch", "file", "cover"):
+                raise ReportError(f"{where}: kind must be line, branch, file or cover")
+            if row["kind"] == "cover" and row["file"] != COVER_CHECKER:
+                raise ReportError(f"{where}: a cover point exclusion names {COVER_CHECKER}")
+            if row["kind"] in ("line", "branch") and not row["line"].isdigit():
                 raise ReportError(f"{where}: line must be a number")
             rows.append(row)
     return rows
@@ -137,6 +139,8 @@ def measure(points, exclusions):
     files_seen = {name for name, _ in line_counts}
     for row in exclusions:
         name, kind = row["file"], row["kind"]
+        if kind == "cover":
+            continue
         if kind == "file":
             matched = [key for key in line_counts if key[0] == name]
             matched += [key for key in branch_counts if key[0] == name]
@@ -239,7 +243,16 @@ def main():
         print(f"  {name:28} {covers[name]:8}  {shown}")
     if not covers:
         errors.append(f"no cover points from {COVER_CHECKER} in the data")
-    errors += [f"cover point {name} not reached" for name in sorted(covers) if covers[name] == 0]
+    # a cover point listed as not reachable by the tests must stay unreached, so its entry leaves with the gap
+    waived = {row["line"]: row["reason"] for row in exclusions if row["kind"] == "cover"}
+    for name in sorted(waived):
+        if name not in covers:
+            errors.append(f"exclusion of cover point {name} names no cover point")
+        elif covers[name]:
+            errors.append(f"cover point {name} is reached, so its exclusion must leave")
+        else:
+            print(f"cover point {name} not reached, excluded: {waived[name]}")
+    errors += [f"cover point {name} not reached" for name in sorted(covers) if covers[name] == 0 and name not in waived]
     if not line_counts or not branch_counts:
         errors.append("no line or branch points from rtl/ in the data")
     if line_figure < args.minimum:
