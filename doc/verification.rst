@@ -1179,7 +1179,40 @@ unit, the longest units first, so the later rows of a unit take most of their
 objects from the cache. The cover task of the proofs runs beside the lemma
 proof, and the property proofs start once the lemmas have passed.
 
-The run of section Results, the latest, took 21 minutes 57 seconds with
+``.ci/run`` was run twice from a clean clone with an empty HOME and
+``CI=true`` after the layout units of the QR engine and the interference
+rejection joined the design. Other jobs ran on the machine during the first.
+
+.. list-table:: Runs of ``.ci/run``
+   :header-rows: 1
+
+   * - Commit
+     - Cores
+     - Whole run
+     - Tests with coverage
+     - Top-level build
+     - Proofs
+   * - ``9323ffd``, before interference rejection
+     - 2 (``taskset``)
+     - 37 min 30 s, passed
+     - 25 min 56 s, 156 passed
+     - 639 s
+     - about 2 min
+   * - ``d3c2cb8``, with interference rejection
+     - 8
+     - 10 min 55 s, passed
+     - 7 min 6 s, 199 passed and 2 expected failures
+     - 146 s
+     - about 1.5 min
+
+In the run on two cores, lint took about 1 minute, the structural check and
+the mutants about 8 minutes together and the coverage report less than a
+minute. The run on two cores was not repeated with interference rejection.
+Its new top-level tests took 1,054 s of test time in the run on eight cores
+(the six of them among the twenty longest). Spread over two workers that is
+about 9 more minutes, an estimate that was not measured.
+
+The run of section Results, the former latest, took 21 minutes 57 seconds with
 ``NPROC=6`` on the shared 8-core machine. ``.ci/run`` was also run whole on
 two cores at commit 8434b06, from a clean clone with an empty HOME and
 ``CI=true``, under ``taskset`` on two cores of the 8-core machine while its
