@@ -269,6 +269,30 @@ interference. The channel stream carries 14 beats per PRB for an IRC packet
 against 12 for a plain packet, and a PRB's beats may be held for up to 64
 cycles while its whitening matrix is formed.
 
+Slot boundary
+~~~~~~~~~~~~~
+
+The commit of a slot (specification, section Allocations and the slot timeline) is due in
+every cycle in which a table is pending and the ingest allows it. With no
+symbol in progress at the slot strobe, it becomes due in the second cycle
+after the cycle in which ``slot_strobe`` is high. From that cycle up to and
+including the commit cycle, channel TREADY is low.
+
+The commit is held only while the covariance unit still holds PRBs of an IRC
+packet that it took whole (both covariance beats and all twelve tile beats
+accepted at the port) before the commit became due, until each of them has
+been written into the write bank of the channel store and of the whitening
+store. The commit takes place at most ``SLV_IRC_COMMIT_HOLD_MAX`` = 96 cycles
+after it became due. A plain packet never holds the commit.
+
+A PRB of which only part was taken when the commit became due is abandoned.
+None of its tiles becomes valid and its whitening entry stays invalid, so its
+tiles are erased as for a missing estimate. The beats of the interrupted
+packet that arrive after the commit carry the tag of the slot that is now
+active. They are late, so they are accepted, dropped and counted with one
+event per packet, and the tiles of their PRBs are erased and counted as
+erased tiles.
+
 LLR stream
 ----------
 

@@ -95,16 +95,39 @@ in the cycle of an output beat whose slot tag matches, so the entry lands in
 the bank that the packet's tiles are written to. No write or clear reaches the
 store in a commit cycle.
 
-A covariance packet that was admitted before the slot boundary would lose its
-last PRB to that recheck, because the PRB leaves ``slv_irc`` up to about 64
-cycles after its last beat. ``cs_irc_hold`` therefore holds the commit (it
-masks ``ing_commit_ok`` at the top level) from the admission of a covariance
-packet's first beat until its last output beat (``irc_out_last``), and drops
-at a retag. A packet cut short never gives that beat, so the hold also ends
-once ``slv_irc`` has neither taken nor given a beat for
-``SLV_IRC_PRB_CYCLES + 16`` = 80 cycles. The hold is never raised by a plain
-packet, so plain commits keep their timing. A held commit is a deferred
-commit: symbol 0 of the next slot waits for it as it does for a late symbol.
+Commit hold
+-----------
+
+The commit is due in every cycle in which a table is pending,
+``ing_commit_ok`` is high and ``tm_capture`` is low, which is the timing
+controller's commit condition without the hold. With no symbol in progress
+at the slot strobe, the commit becomes due in the second cycle after the
+cycle in which ``slot_strobe`` is high. TREADY is low in every cycle in which
+the commit is due, so no channel beat is taken from the cycle in which it
+becomes due up to and including the commit cycle.
+
+The commit is held (``cs_irc_hold`` masks ``ing_commit_ok`` at the top level)
+while ``slv_irc`` holds a PRB that it took whole, that is both covariance
+beats and all twelve tile beats, that is good, lies below PRB 273 and is
+tagged for the write bank. Such a PRB can only have been completed before
+the commit became due, because no beat is taken after that. The hold ends
+with the handshake of the PRB's twelfth output beat, which also writes its
+whitening entry, and the commit can take place in the next cycle. The PRB's
+second half and valid bit are written in that cycle, into the bank that is
+the write bank before the swap.
+
+The commit takes place at most ``SLV_IRC_COMMIT_HOLD_MAX`` = 96 cycles after
+it became due. A plain packet never raises the hold, so plain commits keep
+their timing, and a held commit counts as deferred (``tm_deferred``).
+
+A PRB of which only part was taken when the commit became due is abandoned.
+The commit marks it dropped inside ``slv_irc``, so none of its tiles becomes
+valid and its whitening entry stays invalid. It leaves ``slv_irc`` as a
+dropped PRB when the next packet starts and pulses ``cs_ev_cov_misplaced``
+once. The rest of its packet carries
+the tag of the slot that is now active, so it is late. It is accepted,
+dropped and counted once per packet (``cs_ev_late_chan``), and the tiles of
+the PRBs that it carries stay invalid, so the ingest erases them.
 
 Whitening store
 ---------------

@@ -20,4 +20,6 @@ localparam SLV_WS_RD_LAT = 1;
 
 // covariance unit budget per prb
 localparam SLV_IRC_PRB_CYCLES = 64;
+// cycles from a due commit to the commit, at most, while whole prbs leave the covariance unit
+localparam SLV_IRC_COMMIT_HOLD_MAX = 96;
 /* verilator lint_on UNUSEDPARAM */
