@@ -132,7 +132,13 @@ module slv_top (
   wire                          cs_ev_irc_floor;
   wire                          cs_ev_cov_misplaced;
   wire                          cs_irc_hold;
+  wire [SLV_BANK_W-1:0]         cs_act_bank;
+  wire [SLV_BANK_W-1:0]         cs_wr_bank;
+
+  // commit, held while whole prbs leave the covariance unit
   wire                          top_commit_ok = ing_commit_ok && !cs_irc_hold;
+  wire                          top_commit_due = tm_pend_valid && ing_commit_ok && !tm_capture;
+
   wire                          ing_ws_rd_en;
   wire [SLV_WS_AW-1:0]          ing_ws_rd_prb;
   wire [SLV_WS_ENTRY_W-1:0]     ws_rd_entry;
@@ -331,6 +337,7 @@ module slv_top (
       .s_ch_tuser     (s_ch_tuser),
       .tm_wr_slot     (tm_wr_slot),
       .tm_wr_retag    (tm_wr_retag),
+      .tm_commit_due  (top_commit_due),
       .tm_commit      (tm_commit),
       .ing_cs_tile    (ing_cs_tile),
       .ing_cs_alloc   (ing_cs_alloc),
@@ -351,13 +358,17 @@ module slv_top (
       .cs_ws_clr_prb  (cs_ws_clr_prb),
       .cs_ev_irc_floor(cs_ev_irc_floor),
       .cs_ev_cov_misplaced(cs_ev_cov_misplaced),
-      .cs_irc_hold    (cs_irc_hold)
+      .cs_irc_hold    (cs_irc_hold),
+      .cs_act_bank    (cs_act_bank),
+      .cs_wr_bank     (cs_wr_bank)
   );
 
-  // whitening store, its banks swap with the channel store's at the commit
+  // whitening store, its bank roles are the channel store's
   slv_irc_store u_irc_store (
       .clk        (clk),
       .rst_n      (top_rst_n),
+      .ws_act_bank(cs_act_bank),
+      .ws_wr_bank (cs_wr_bank),
       .ws_swap    (tm_commit),
       .ws_wr_en   (cs_ws_wr_en),
       .ws_wr_prb  (cs_ws_wr_prb),

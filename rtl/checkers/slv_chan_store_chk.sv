@@ -7,8 +7,10 @@ module slv_chan_store_chk (
     s_ch_tdata,
     s_ch_tlast,
     s_ch_tuser,
+    tm_commit_due,
     tm_commit,
     tm_wr_retag,
+    cs_irc_hold,
     cs_act_bank_q,
     cs_wr_s1,
     cs_wr_bank_s1,
@@ -26,14 +28,19 @@ module slv_chan_store_chk (
     cs_out_accept,
     cs_ws_wr_en,
     cs_ws_clr_en,
-    cs_out_match
+    cs_out_match,
+    irc_whole,
+    irc_ws_wr_en
 );
 
   // the shared parameter files are larger than this checker needs
   /* verilator lint_off UNUSEDPARAM */
   `include "slv_params.vh"
   `include "slv_axis.vh"
+  `include "slv_irc.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  localparam WAIT_W = 8;
 
   input wire clk;
   input wire rst_n;
@@ -43,16 +50,18 @@ module slv_chan_store_chk (
   input wire [SLV_AXIS_W-1:0] s_ch_tdata;
   input wire s_ch_tlast;
   input wire [SLV_CH_USER_W-1:0] s_ch_tuser;
+  input wire tm_commit_due;
   input wire tm_commit;
   input wire tm_wr_retag;
-  input wire cs_act_bank_q;
+  input wire cs_irc_hold;
+  input wire [SLV_BANK_W-1:0] cs_act_bank_q;
   input wire cs_wr_s1;
-  input wire cs_wr_bank_s1;
+  input wire [SLV_BANK_W-1:0] cs_wr_bank_s1;
   input wire cs_wr_half_s1;
   input wire [SLV_TILE_W-1:0] cs_wr_tile_s1;
   input wire cs_nrec_go;
   input wire cs_nrec_valid;
-  input wire [SLV_NUM_TILE-1:0] cs_valid_q[0:1];
+  input wire [SLV_NUM_TILE-1:0] cs_valid_q[0:SLV_NUM_BANK-1];
   input wire irc_out_valid;
   input wire irc_out_ready;
   input wire [SLV_AXIS_W-1:0] irc_out_data;
@@ -63,6 +72,8 @@ module slv_chan_store_chk (
   input wire cs_ws_wr_en;
   input wire cs_ws_clr_en;
   input wire cs_out_match;
+  input wire irc_whole;
+  input wire irc_ws_wr_en;
 
   // checks start one edge after the first reset ends
   wire chk_released;
@@ -87,7 +98,57 @@ module slv_chan_store_chk (
 
   a_ch_guard :
   assert property (@(posedge clk) disable iff (!chk_released)
-      !port_en || tm_commit || tm_wr_retag |-> !s_ch_tready);
+      !port_en || tm_commit_due || tm_wr_retag |-> !s_ch_tready);
+
+  // commit hold
+  a_commit_due :
+  assert property (@(posedge clk) disable iff (!chk_released)
+      tm_commit == (tm_commit_due && !cs_irc_hold));
+
+  a_hold_whole :
+  assert property (@(posedge clk) disable iff (!chk_released) cs_irc_hold |-> irc_whole);
+
+  reg [WAIT_W-1:0] due_wait_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_wait_q <= {WAIT_W{1'b0}};
+    end else if (!tm_commit_due || tm_commit) begin
+      due_wait_q <= {WAIT_W{1'b0}};
+    end else if (due_wait_q != {WAIT_W{1'b1}}) begin
+      due_wait_q <= due_wait_q + 1'b1;
+    end
+  end
+
+  a_hold_bound :
+  assert property (@(posedge clk) disable iff (!chk_released)
+      tm_commit_due && !tm_commit |-> due_wait_q < SLV_IRC_COMMIT_HOLD_MAX);
+
+  // a prb taken whole for the write bank reaches the whitening store unless a retag came after
+  // it, so no commit falls between its last beat and its write
+  reg whole_q;
+  reg whole_match_q;
+  reg whole_retag_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      whole_q       <= 1'b0;
+      whole_match_q <= 1'b0;
+      whole_retag_q <= 1'b0;
+    end else begin
+      whole_q <= irc_whole;
+      if (irc_whole && !whole_q) begin
+        whole_match_q <= cs_out_match;
+        whole_retag_q <= tm_wr_retag;
+      end else if (tm_wr_retag) begin
+        whole_retag_q <= 1'b1;
+      end
+    end
+  end
+
+  a_ws_write_kept :
+  assert property (@(posedge clk) disable iff (!chk_released)
+      irc_ws_wr_en && whole_q && whole_match_q && !whole_retag_q |-> cs_ws_wr_en);
 
   // writes reach the write bank only
   a_write_bank :
@@ -120,22 +181,21 @@ module slv_chan_store_chk (
       cs_ws_wr_en || cs_ws_clr_en |-> cs_out_accept && cs_out_match && !tm_commit);
 
   // valid bits rise only with the write of a tile's second half
-  reg [SLV_NUM_TILE-1:0] prev_valid_q[0:1];
+  reg [SLV_NUM_TILE-1:0] prev_valid_q[0:SLV_NUM_BANK-1];
   reg                    prev_set_q;
-  reg                    prev_bank_q;
+  reg [  SLV_BANK_W-1:0] prev_bank_q;
   reg [  SLV_TILE_W-1:0] prev_tile_q;
 
   always @(posedge clk) begin
-    prev_valid_q[0] <= cs_valid_q[0];
-    prev_valid_q[1] <= cs_valid_q[1];
-    prev_set_q      <= cs_wr_s1 && cs_wr_half_s1;
-    prev_bank_q     <= cs_wr_bank_s1;
-    prev_tile_q     <= cs_wr_tile_s1;
+    prev_valid_q <= cs_valid_q;
+    prev_set_q   <= cs_wr_s1 && cs_wr_half_s1;
+    prev_bank_q  <= cs_wr_bank_s1;
+    prev_tile_q  <= cs_wr_tile_s1;
   end
 
   genvar bank_idx;
   generate
-    for (bank_idx = 0; bank_idx < 2; bank_idx = bank_idx + 1) begin : g_bank
+    for (bank_idx = 0; bank_idx < SLV_NUM_BANK; bank_idx = bank_idx + 1) begin : g_bank
       wire [SLV_NUM_TILE-1:0] risen = cs_valid_q[bank_idx] & ~prev_valid_q[bank_idx];
 
       a_valid_rise :

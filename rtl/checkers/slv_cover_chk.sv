@@ -61,10 +61,11 @@ module slv_cover_chk (
     st_ev_drop_log,
     ev_pulse,
     host_irc_load_en,
-    irc_ws_wr_en,
     cs_ws_wr_en,
     cs_ws_clr_en,
-    irc_out_valid
+    commit_due,
+    cs_irc_hold,
+    irc_open
 );
 
   // the shared parameter files are larger than this checker needs
@@ -148,10 +149,11 @@ module slv_cover_chk (
   input wire st_ev_drop_log;
   input wire [SLV_EV_NUM-1:0] ev_pulse;
   input wire host_irc_load_en;
-  input wire irc_ws_wr_en;
   input wire cs_ws_wr_en;
   input wire cs_ws_clr_en;
-  input wire irc_out_valid;
+  input wire commit_due;
+  input wire cs_irc_hold;
+  input wire irc_open;
 
   localparam [SLV_SYM_W-1:0] LAST_SYM = SLV_NUM_SYM - 1;
   localparam [SLV_TILE_VEC-1:0] VMASK_ODD = 4'b1010;
@@ -628,12 +630,12 @@ module slv_cover_chk (
   c_ws_clear :
   cover property (@(posedge clk) disable iff (!chk_on) cs_ws_clr_en);
 
-  // a commit between a covariance packet's admission and its write
-  c_ws_write_refused :
-  cover property (@(posedge clk) disable iff (!chk_on) irc_ws_wr_en && !cs_ws_wr_en);
+  // a due commit held by whole prbs, and a commit that abandons a partly taken prb
+  c_irc_commit_held :
+  cover property (@(posedge clk) disable iff (!chk_on) commit_due && cs_irc_hold);
 
-  c_irc_commit_in_flight :
-  cover property (@(posedge clk) disable iff (!chk_on) tm_commit && irc_out_valid);
+  c_irc_commit_abandon :
+  cover property (@(posedge clk) disable iff (!chk_on) tm_commit && irc_open);
 
   // resets, counted from the first clock edge in reset
   c_reset_mid_symbol :
@@ -716,8 +718,9 @@ bind slv_top slv_cover_chk u_cover_chk (
     .st_ev_drop_log    (st_ev_drop_log),
     .ev_pulse          (ev_pulse),
     .host_irc_load_en  (host_irc_load_en),
-    .irc_ws_wr_en      (u_chan_store.irc_ws_wr_en),
     .cs_ws_wr_en       (cs_ws_wr_en),
     .cs_ws_clr_en      (cs_ws_clr_en),
-    .irc_out_valid     (u_chan_store.irc_out_valid)
+    .commit_due        (top_commit_due),
+    .cs_irc_hold       (cs_irc_hold),
+    .irc_open          (u_chan_store.u_irc.irc_open)
 );

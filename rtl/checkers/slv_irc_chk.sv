@@ -6,6 +6,7 @@ module slv_irc_chk (
     irc_in_data,
     irc_in_user,
     irc_in_last,
+    irc_abandon,
     irc_out_valid,
     irc_out_ready,
     irc_out_data,
@@ -36,7 +37,8 @@ module slv_irc_chk (
     irc_eng_pend_q,
     irc_issue_fire,
     irc_wcol_valid,
-    irc_entry_q
+    irc_entry_q,
+    irc_open
 );
 
   // the shared parameter files are larger than this checker needs
@@ -57,6 +59,7 @@ module slv_irc_chk (
   input wire [SLV_AXIS_W-1:0] irc_in_data;
   input wire [SLV_CH_USER_W-1:0] irc_in_user;
   input wire irc_in_last;
+  input wire irc_abandon;
   input wire irc_out_valid;
   input wire irc_out_ready;
   input wire [SLV_AXIS_W-1:0] irc_out_data;
@@ -88,6 +91,7 @@ module slv_irc_chk (
   input wire irc_issue_fire;
   input wire irc_wcol_valid;
   input wire [SLV_WS_ENTRY_W-1:0] irc_entry_q;
+  input wire irc_open;
 
   // checks start one edge after the first reset ends
   wire chk_armed;
@@ -212,6 +216,22 @@ module slv_irc_chk (
       irc_issue_fire || irc_wcol_valid |=> $stable(
       irc_entry_q
   ));
+
+  // a prb abandoned at a commit is emitted dropped
+  reg abandoned_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abandoned_q <= 1'b0;
+    end else if (irc_close) begin
+      abandoned_q <= 1'b0;
+    end else if (irc_abandon && irc_open) begin
+      abandoned_q <= 1'b1;
+    end
+  end
+
+  a_abandon_dropped :
+  assert property (@(posedge clk) disable iff (!chk_released) irc_close && abandoned_q |-> irc_close_bad);
 
   // a prb closes with at most twelve beats in the drain
   a_beats_range :

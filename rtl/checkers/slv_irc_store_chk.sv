@@ -1,6 +1,8 @@
 module slv_irc_store_chk (
     clk,
     rst_n,
+    ws_act_bank,
+    ws_wr_bank,
     ws_swap,
     ws_wr_en,
     ws_wr_prb,
@@ -8,7 +10,6 @@ module slv_irc_store_chk (
     ws_clr_prb,
     ws_rd_en,
     ws_rd_prb,
-    ws_act_bank_q,
     ws_valid_q
 );
 
@@ -20,6 +21,8 @@ module slv_irc_store_chk (
 
   input wire clk;
   input wire rst_n;
+  input wire [SLV_BANK_W-1:0] ws_act_bank;
+  input wire [SLV_BANK_W-1:0] ws_wr_bank;
   input wire ws_swap;
   input wire ws_wr_en;
   input wire [SLV_WS_AW-1:0] ws_wr_prb;
@@ -27,8 +30,7 @@ module slv_irc_store_chk (
   input wire [SLV_WS_AW-1:0] ws_clr_prb;
   input wire ws_rd_en;
   input wire [SLV_WS_AW-1:0] ws_rd_prb;
-  input wire ws_act_bank_q;
-  input wire [SLV_NUM_PRB-1:0] ws_valid_q[0:1];
+  input wire [SLV_NUM_PRB-1:0] ws_valid_q[0:SLV_NUM_BANK-1];
 
   // checks start one edge after the first reset ends
   wire chk_released;
@@ -39,6 +41,22 @@ module slv_irc_store_chk (
       .armed   (),
       .released(chk_released)
   );
+
+  // bank roles follow the channel store's, which change only with the swap
+  a_bank_apart :
+  assert property (@(posedge clk) disable iff (!chk_released) ws_act_bank != ws_wr_bank);
+
+  a_bank_swap :
+  assert property (@(posedge clk) disable iff (!chk_released) ws_swap |=> ws_act_bank == $past(
+      ws_wr_bank
+  ));
+
+  a_bank_steady :
+  assert property (@(posedge clk) disable iff (!chk_released) !ws_swap |=> $stable(
+      ws_act_bank
+  ) && $stable(
+      ws_wr_bank
+  ));
 
   // the write bank is never written in a swap, so a read and a write never meet in one bank
   a_no_write_in_swap :
@@ -51,27 +69,26 @@ module slv_irc_store_chk (
 
   // the bank that a swap makes the write bank starts with every valid bit clear
   a_swap_clears :
-  assert property (@(posedge clk) disable iff (!chk_released) ws_swap |=> ws_valid_q[!ws_act_bank_q] == '0);
+  assert property (@(posedge clk) disable iff (!chk_released) ws_swap |=> ws_valid_q[ws_wr_bank] == '0);
 
   // a valid bit rises only with a write of that prb into the write bank
-  reg [SLV_NUM_PRB-1:0] prev_valid_q[0:1];
+  reg [SLV_NUM_PRB-1:0] prev_valid_q[0:SLV_NUM_BANK-1];
   reg                   prev_wr_q;
-  reg                   prev_bank_q;
+  reg [ SLV_BANK_W-1:0] prev_bank_q;
   reg [  SLV_WS_AW-1:0] prev_prb_q;
   reg                   prev_swap_q;
 
   always @(posedge clk) begin
-    prev_valid_q[0] <= ws_valid_q[0];
-    prev_valid_q[1] <= ws_valid_q[1];
-    prev_wr_q       <= ws_wr_en;
-    prev_bank_q     <= !ws_act_bank_q;
-    prev_prb_q      <= ws_wr_prb;
-    prev_swap_q     <= ws_swap;
+    prev_valid_q <= ws_valid_q;
+    prev_wr_q    <= ws_wr_en;
+    prev_bank_q  <= ws_wr_bank;
+    prev_prb_q   <= ws_wr_prb;
+    prev_swap_q  <= ws_swap;
   end
 
   genvar bank_idx;
   generate
-    for (bank_idx = 0; bank_idx < 2; bank_idx = bank_idx + 1) begin : g_bank
+    for (bank_idx = 0; bank_idx < SLV_NUM_BANK; bank_idx = bank_idx + 1) begin : g_bank
       wire [SLV_NUM_PRB-1:0] risen = ws_valid_q[bank_idx] & ~prev_valid_q[bank_idx];
 
       a_valid_rise :
@@ -86,7 +103,7 @@ module slv_irc_store_chk (
   a_active_frozen :
   assert property (@(posedge clk) disable iff (!chk_released) $past(
       chk_released
-  ) && !prev_swap_q |-> ws_valid_q[ws_act_bank_q] == prev_valid_q[ws_act_bank_q]);
+  ) && !prev_swap_q |-> ws_valid_q[ws_act_bank] == prev_valid_q[ws_act_bank]);
 
 endmodule
 

@@ -9,6 +9,7 @@ module slv_chan_store (
     s_ch_tuser,
     tm_wr_slot,
     tm_wr_retag,
+    tm_commit_due,
     tm_commit,
     ing_cs_tile,
     ing_cs_alloc,
@@ -29,7 +30,9 @@ module slv_chan_store (
     cs_ws_clr_prb,
     cs_ev_irc_floor,
     cs_ev_cov_misplaced,
-    cs_irc_hold
+    cs_irc_hold,
+    cs_act_bank,
+    cs_wr_bank
 );
 
   // the shared parameter files are larger than this unit needs
@@ -49,6 +52,7 @@ module slv_chan_store (
   input wire [SLV_CH_USER_W-1:0] s_ch_tuser;
   input wire [SLV_SLOT_W-1:0] tm_wr_slot;
   input wire tm_wr_retag;
+  input wire tm_commit_due;
   input wire tm_commit;
   input wire [SLV_TILE_W-1:0] ing_cs_tile;
   input wire [SLV_ALLOC_W-1:0] ing_cs_alloc;
@@ -70,8 +74,9 @@ module slv_chan_store (
   output wire cs_ev_irc_floor;
   output wire cs_ev_cov_misplaced;
   output wire cs_irc_hold;
+  output wire [SLV_BANK_W-1:0] cs_act_bank;
+  output wire [SLV_BANK_W-1:0] cs_wr_bank;
 
-  localparam NUM_BANK = 2;
   localparam NUM_DEPTH = 4;
   localparam NUM_HALF = 2;
   localparam MACRO_DEPTH = 256;
@@ -79,11 +84,12 @@ module slv_chan_store (
   localparam HALF_W = SLV_H_W / NUM_HALF;
   localparam ROW_W = 2;
   localparam DEPTH_W = SLV_TILE_W - MACRO_AW;
-  localparam NUM_MACRO = NUM_BANK * NUM_DEPTH * NUM_HALF;
+  localparam NUM_MACRO = SLV_NUM_BANK * NUM_DEPTH * NUM_HALF;
   localparam TILE_SPACE = 1 << SLV_TILE_W;
-  localparam NREC_TAG_W = 1 + SLV_ALLOC_W;
+  localparam NREC_TAG_W = SLV_BANK_W + SLV_ALLOC_W;
   localparam [SLV_TILE_W-1:0] LAST_TILE = SLV_NUM_TILE - 1;
   localparam [ROW_W-1:0] ROW_LAST = 2'd3;
+  localparam integer LAST_BANK = SLV_NUM_BANK - 1;
 
   // admission by slot tag
   wire [SLV_ALLOC_W-1:0] cs_user_alloc = s_ch_tuser[SLV_CU_ALLOC_LSB+:SLV_ALLOC_W];
@@ -100,17 +106,22 @@ module slv_chan_store (
   reg                    cs_pkt_q;
   reg                    cs_pkt_irc_q;
   reg                    cs_late_seen_q;
-  reg                    cs_act_bank_q;
+  reg  [ SLV_BANK_W-1:0] cs_act_bank_q;
 
   wire                   cs_in_pkt = cs_user_sop || cs_pkt_q;
   wire                   cs_pkt_irc = cs_user_sop ? cs_user_cov : cs_pkt_irc_q;
-  wire                   cs_wr_bank = !cs_act_bank_q;
+
+  // bank roles of both stores, the write bank is the one after the active bank
+  assign cs_act_bank = cs_act_bank_q;
+  assign cs_wr_bank = (cs_act_bank_q == LAST_BANK[SLV_BANK_W-1:0]) ? {SLV_BANK_W{1'b0}}
+      : cs_act_bank_q + 1'b1;
 
   // beats outside a packet are dropped whatever their tag, so only packet beats wait. late
-  // beats of a covariance packet stop here, the rest reach the write side and are judged again
+  // beats of a covariance packet stop here, the rest reach the write side and are judged again.
+  // no beat is taken while the commit is due, so a held commit waits only for prbs already whole
   wire                   cs_wait = cs_in_pkt && !cs_match && !cs_late;
   wire                   cs_pass = !(cs_in_pkt && cs_late && cs_pkt_irc);
-  wire                   cs_open = port_en && !tm_commit && !tm_wr_retag && !cs_wait;
+  wire                   cs_open = port_en && !tm_commit_due && !tm_wr_retag && !cs_wait;
   wire                   irc_in_ready;
 
   assign s_ch_tready = cs_open && (!cs_pass || irc_in_ready);
@@ -149,6 +160,7 @@ module slv_chan_store (
   wire                   irc_out_keep;
   wire                   irc_ws_wr_en;
   wire                   irc_ws_clr_en;
+  wire                   irc_whole;
 
   slv_irc u_irc (
       .clk             (clk),
@@ -160,12 +172,14 @@ module slv_chan_store (
       .irc_in_last     (s_ch_tlast),
       .irc_load_en     (host_irc_load_en),
       .irc_load_shift  (host_irc_load_shift),
+      .irc_abandon     (tm_commit),
       .irc_out_valid   (irc_out_valid),
       .irc_out_ready   (irc_out_ready),
       .irc_out_data    (irc_out_data),
       .irc_out_user    (irc_out_user),
       .irc_out_last    (irc_out_last),
       .irc_out_keep    (irc_out_keep),
+      .irc_whole       (irc_whole),
       .ws_wr_en        (irc_ws_wr_en),
       .ws_wr_prb       (cs_ws_wr_prb),
       .ws_wr_entry     (cs_ws_wr_entry),
@@ -226,50 +240,8 @@ module slv_chan_store (
     end
   end
 
-  // covariance packets admitted for the write bank hold the commit until slv_irc has written
-  // them. a packet cut short gives no last beat, so the count is dropped once slv_irc has
-  // moved no covariance packet beat for longer than a prb's factorization
-  localparam OPEN_W = 2;
-  localparam QUIET_W = 7;
-  localparam [QUIET_W-1:0] QUIET_MAX = SLV_IRC_PRB_CYCLES + SLV_SC_PER_PRB + 4;
-
-  reg  [ OPEN_W-1:0] cs_irc_open_q;
-  reg  [QUIET_W-1:0] cs_irc_quiet_q;
-  wire               cs_irc_in_take = s_ch_tvalid && cs_open && cs_pass && irc_in_ready;
-  wire               cs_irc_plain_take = cs_irc_in_take && !(cs_in_pkt && cs_pkt_irc);
-  wire               cs_irc_pkt_start = cs_irc_in_take && cs_user_sop && cs_user_cov;
-  wire               cs_irc_pkt_end = cs_out_accept && irc_out_last && !cs_irc_plain_take;
-  wire               cs_irc_moved = (cs_irc_in_take && !cs_irc_plain_take)
-      || (cs_out_accept && !cs_irc_plain_take);
-  wire               cs_irc_stale = cs_irc_quiet_q == QUIET_MAX;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cs_irc_open_q <= {OPEN_W{1'b0}};
-    end else if (tm_wr_retag || cs_irc_stale) begin
-      cs_irc_open_q <= {OPEN_W{1'b0}};
-    end else if (cs_irc_pkt_start && !cs_irc_pkt_end) begin
-      if (cs_irc_open_q != {OPEN_W{1'b1}}) begin
-        cs_irc_open_q <= cs_irc_open_q + 1'b1;
-      end
-    end else if (cs_irc_pkt_end && !cs_irc_pkt_start) begin
-      if (cs_irc_open_q != {OPEN_W{1'b0}}) begin
-        cs_irc_open_q <= cs_irc_open_q - 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cs_irc_quiet_q <= {QUIET_W{1'b0}};
-    end else if (cs_irc_moved || cs_irc_open_q == {OPEN_W{1'b0}}) begin
-      cs_irc_quiet_q <= {QUIET_W{1'b0}};
-    end else if (!cs_irc_stale) begin
-      cs_irc_quiet_q <= cs_irc_quiet_q + 1'b1;
-    end
-  end
-
-  assign cs_irc_hold = cs_irc_open_q != {OPEN_W{1'b0}} && !cs_irc_stale;
+  // commit hold while a whole prb of the write bank leaves slv_irc
+  assign cs_irc_hold = irc_whole && cs_out_match;
 
   // whitening store writes land only with a beat that is written to the same bank
   wire cs_out_written = cs_out_accept && cs_out_match;
@@ -289,7 +261,7 @@ module slv_chan_store (
   reg                  cs_wr_s1;
   reg                  cs_wr_half_s1;
   reg [SLV_TILE_W-1:0] cs_wr_tile_s1;
-  reg                  cs_wr_bank_s1;
+  reg [SLV_BANK_W-1:0] cs_wr_bank_s1;
   reg [    HALF_W-1:0] cs_wr_data_s1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -310,29 +282,34 @@ module slv_chan_store (
   // bank swap and valid bits, a rewrite of the first half drops the old valid bit
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cs_act_bank_q <= 1'b0;
+      cs_act_bank_q <= {SLV_BANK_W{1'b0}};
     end else if (tm_commit) begin
-      cs_act_bank_q <= !cs_act_bank_q;
+      cs_act_bank_q <= cs_wr_bank;
     end
   end
 
-  reg     [SLV_NUM_TILE-1:0] cs_valid_q[0:NUM_BANK-1];
-  wire    [    NUM_BANK-1:0] cs_clear;
+  reg     [SLV_NUM_TILE-1:0] cs_valid_q[0:SLV_NUM_BANK-1];
+  reg     [SLV_NUM_BANK-1:0] cs_clear;
   integer                    bank_idx;
 
-  assign cs_clear[0] = (tm_commit && !cs_act_bank_q) || (tm_wr_retag && cs_act_bank_q);
-  assign cs_clear[1] = (tm_commit && cs_act_bank_q) || (tm_wr_retag && !cs_act_bank_q);
+  // the swap clears the old active bank, which becomes the write bank
+  always @(*) begin
+    for (bank_idx = 0; bank_idx < SLV_NUM_BANK; bank_idx = bank_idx + 1) begin
+      cs_clear[bank_idx] = (tm_commit && cs_act_bank_q == bank_idx[SLV_BANK_W-1:0])
+          || (tm_wr_retag && cs_wr_bank == bank_idx[SLV_BANK_W-1:0]);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (bank_idx = 0; bank_idx < NUM_BANK; bank_idx = bank_idx + 1) begin
+      for (bank_idx = 0; bank_idx < SLV_NUM_BANK; bank_idx = bank_idx + 1) begin
         cs_valid_q[bank_idx] <= {SLV_NUM_TILE{1'b0}};
       end
     end else begin
-      for (bank_idx = 0; bank_idx < NUM_BANK; bank_idx = bank_idx + 1) begin
+      for (bank_idx = 0; bank_idx < SLV_NUM_BANK; bank_idx = bank_idx + 1) begin
         if (cs_clear[bank_idx]) begin
           cs_valid_q[bank_idx] <= {SLV_NUM_TILE{1'b0}};
-        end else if (cs_wr_s1 && cs_wr_bank_s1 == bank_idx[0]) begin
+        end else if (cs_wr_s1 && cs_wr_bank_s1 == bank_idx[SLV_BANK_W-1:0]) begin
           cs_valid_q[bank_idx][cs_wr_tile_s1] <= cs_wr_half_s1;
         end
       end
@@ -359,7 +336,7 @@ module slv_chan_store (
       .nrec_out_tag  (cs_nrec_tag)
   );
 
-  reg [SLV_NREC_W-1:0] cs_nrec_mem_q[0:NUM_BANK*SLV_NUM_ALLOC-1];
+  reg [SLV_NREC_W-1:0] cs_nrec_mem_q[0:SLV_NUM_BANK*SLV_NUM_ALLOC-1];
 
   always @(posedge clk) begin
     if (cs_nrec_valid) begin
@@ -385,9 +362,9 @@ module slv_chan_store (
   end
 
   // read for issue
-  reg                  cs_rd_s1;
-  reg [SLV_TILE_W-1:0] cs_rd_tile_s1;
-  reg [     DEPTH_W:0] cs_rd_sel_s2;
+  reg                          cs_rd_s1;
+  reg [        SLV_TILE_W-1:0] cs_rd_tile_s1;
+  reg [SLV_BANK_W+DEPTH_W-1:0] cs_rd_sel_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -412,9 +389,9 @@ module slv_chan_store (
       localparam integer MACRO_DEPTH_SEL = (macro_idx / NUM_HALF) % NUM_DEPTH;
       localparam integer MACRO_BANK = macro_idx / (NUM_HALF * NUM_DEPTH);
 
-      wire cs_rd_hit = cs_rd_s1 && (cs_act_bank_q == MACRO_BANK[0])
+      wire cs_rd_hit = cs_rd_s1 && (cs_act_bank_q == MACRO_BANK[SLV_BANK_W-1:0])
           && (cs_rd_tile_s1[SLV_TILE_W-1-:DEPTH_W] == MACRO_DEPTH_SEL[DEPTH_W-1:0]);
-      wire cs_wr_hit = cs_wr_s1 && (cs_wr_bank_s1 == MACRO_BANK[0])
+      wire cs_wr_hit = cs_wr_s1 && (cs_wr_bank_s1 == MACRO_BANK[SLV_BANK_W-1:0])
           && (cs_wr_tile_s1[SLV_TILE_W-1-:DEPTH_W] == MACRO_DEPTH_SEL[DEPTH_W-1:0])
           && (cs_wr_half_s1 == MACRO_HALF[0]);
 

@@ -8,12 +8,14 @@ module slv_irc (
     irc_in_last,
     irc_load_en,
     irc_load_shift,
+    irc_abandon,
     irc_out_valid,
     irc_out_ready,
     irc_out_data,
     irc_out_user,
     irc_out_last,
     irc_out_keep,
+    irc_whole,
     ws_wr_en,
     ws_wr_prb,
     ws_wr_entry,
@@ -39,12 +41,14 @@ module slv_irc (
   input wire irc_in_last;
   input wire irc_load_en;
   input wire [SLV_IRC_LOAD_SHIFT_W-1:0] irc_load_shift;
+  input wire irc_abandon;
   output wire irc_out_valid;
   input wire irc_out_ready;
   output wire [SLV_AXIS_W-1:0] irc_out_data;
   output wire [SLV_CH_USER_W-1:0] irc_out_user;
   output wire irc_out_last;
   output wire irc_out_keep;
+  output wire irc_whole;
   output wire ws_wr_en;
   output wire [SLV_WS_AW-1:0] ws_wr_prb;
   output wire [SLV_WS_ENTRY_W-1:0] ws_wr_entry;
@@ -260,6 +264,9 @@ module slv_irc (
       end else begin
         irc_bad_q <= irc_bad_q || irc_tile_wrong;
       end
+    end else if (irc_abandon && irc_open) begin
+      irc_bad_q   <= 1'b1;
+      irc_spoil_q <= 1'b1;
     end
   end
 
@@ -538,5 +545,8 @@ module slv_irc (
   assign ws_clr_prb = irc_prb;
   assign irc_ev_floor = irc_eng_floor;
   assign irc_ev_misplaced = irc_ev_misplaced_q;
+
+  // a prb taken whole that the stores will keep, which a commit must wait for
+  assign irc_whole = irc_drain_q && !irc_rec_bad_q && !irc_rec_over_q;
 
 endmodule

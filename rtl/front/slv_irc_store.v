@@ -1,6 +1,8 @@
 module slv_irc_store (
     clk,
     rst_n,
+    ws_act_bank,
+    ws_wr_bank,
     ws_swap,
     ws_wr_en,
     ws_wr_prb,
@@ -21,6 +23,8 @@ module slv_irc_store (
 
   input wire clk;
   input wire rst_n;
+  input wire [SLV_BANK_W-1:0] ws_act_bank;
+  input wire [SLV_BANK_W-1:0] ws_wr_bank;
   input wire ws_swap;
   input wire ws_wr_en;
   input wire [SLV_WS_AW-1:0] ws_wr_prb;
@@ -32,45 +36,34 @@ module slv_irc_store (
   output wire [SLV_WS_ENTRY_W-1:0] ws_rd_entry;
   output reg ws_rd_valid;
 
-  localparam NUM_BANK = 2;
   localparam NUM_DEPTH = 2;
   localparam NUM_COL = 2;
   localparam MACRO_DEPTH = 256;
   localparam MACRO_AW = 8;
   localparam MACRO_W = 256;
   localparam ROW_W = NUM_COL * MACRO_W;
-  localparam NUM_MACRO = NUM_BANK * NUM_DEPTH * NUM_COL;
+  localparam NUM_MACRO = SLV_NUM_BANK * NUM_DEPTH * NUM_COL;
   localparam PRB_SPACE = 1 << SLV_WS_AW;
-  localparam SEL_W = 2;
+  localparam SEL_W = SLV_BANK_W + 1;
 
-  // bank roles, the read in a swap cycle already sees the new active bank
-  reg ws_act_bank_q;
+  // bank roles come from the channel store, the read in a swap cycle already sees the write
+  // bank that becomes active
+  wire [SLV_BANK_W-1:0] ws_rd_bank = ws_swap ? ws_wr_bank : ws_act_bank;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ws_act_bank_q <= 1'b0;
-    end else if (ws_swap) begin
-      ws_act_bank_q <= !ws_act_bank_q;
-    end
-  end
-
-  wire ws_rd_bank = ws_act_bank_q ^ ws_swap;
-  wire ws_wr_bank = !ws_act_bank_q;
-
-  // valid bits
-  reg [SLV_NUM_PRB-1:0] ws_valid_q[0:NUM_BANK-1];
+  // valid bits, the swap clears the old active bank, which becomes the write bank
+  reg [SLV_NUM_PRB-1:0] ws_valid_q[0:SLV_NUM_BANK-1];
   integer bank_idx;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (bank_idx = 0; bank_idx < NUM_BANK; bank_idx = bank_idx + 1) begin
+      for (bank_idx = 0; bank_idx < SLV_NUM_BANK; bank_idx = bank_idx + 1) begin
         ws_valid_q[bank_idx] <= {SLV_NUM_PRB{1'b0}};
       end
     end else begin
-      for (bank_idx = 0; bank_idx < NUM_BANK; bank_idx = bank_idx + 1) begin
-        if (ws_swap && bank_idx[0] == ws_act_bank_q) begin
+      for (bank_idx = 0; bank_idx < SLV_NUM_BANK; bank_idx = bank_idx + 1) begin
+        if (ws_swap && bank_idx[SLV_BANK_W-1:0] == ws_act_bank) begin
           ws_valid_q[bank_idx] <= {SLV_NUM_PRB{1'b0}};
-        end else if (bank_idx[0] == ws_wr_bank) begin
+        end else if (bank_idx[SLV_BANK_W-1:0] == ws_wr_bank) begin
           if (ws_wr_en) begin
             ws_valid_q[bank_idx][ws_wr_prb] <= 1'b1;
           end
@@ -112,9 +105,9 @@ module slv_irc_store (
       localparam integer MACRO_DEPTH_SEL = (macro_idx / NUM_COL) % NUM_DEPTH;
       localparam integer MACRO_BANK = macro_idx / (NUM_COL * NUM_DEPTH);
 
-      wire ws_rd_hit = ws_rd_en && (ws_rd_bank == MACRO_BANK[0])
+      wire ws_rd_hit = ws_rd_en && (ws_rd_bank == MACRO_BANK[SLV_BANK_W-1:0])
           && (ws_rd_prb[SLV_WS_AW-1] == MACRO_DEPTH_SEL[0]);
-      wire ws_wr_hit = ws_wr_en && (ws_wr_bank == MACRO_BANK[0])
+      wire ws_wr_hit = ws_wr_en && (ws_wr_bank == MACRO_BANK[SLV_BANK_W-1:0])
           && (ws_wr_prb[SLV_WS_AW-1] == MACRO_DEPTH_SEL[0]);
 
       slv_ram_sp #(

@@ -18,6 +18,10 @@ localparam SLV_WS_AW = SLV_PRB_W;
 // cycles from a store read to its entry and valid bit
 localparam SLV_WS_RD_LAT = 1;
 
+// bank state of the channel store, which the whitening store follows
+localparam SLV_NUM_BANK = 2;
+localparam SLV_BANK_W = 1;
+
 // covariance unit budget per prb
 localparam SLV_IRC_PRB_CYCLES = 64;
 // cycles from a due commit to the commit, at most, while whole prbs leave the covariance unit
