@@ -3,13 +3,18 @@ import random
 from pathlib import Path
 
 import cocotb
+import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
 from chan_store_model import (LATE_LIMIT, NUM_TILE, SLOT_LSB, SLOT_W, SOP_LSB, ChanStoreModel, field, make_user,
                               slot_diff)
 from common import slv_runner
+from model import irc_model
+from model import spec_constants as spec
+from model.top_model import IRC_INC
+from tb.chan_source import ChannelBeat, pack_channel_row, pack_covariance_beats
 
 SEED_CHAN_BUILD = 3300
 SEED_CHAN_WRITE_READ = 3301
@@ -20,6 +25,10 @@ SEED_CHAN_PAST_END = 3305
 SEED_CHAN_COMMIT_MID = 3306
 SEED_CHAN_IDLE_PACKETS = 3307
 SEED_CHAN_IDLE_BUS_NOISE = 3308
+SEED_CHAN_HOLD_MID_PRB = 3309
+SEED_CHAN_HOLD_LAST_BEAT = 3320
+SEED_CHAN_HOLD_SWEEP = 3321
+SEED_CHAN_HOLD_PAUSES = 3322
 
 # nearest even period in picoseconds, the clock generator needs equal halves
 CLOCK_PS = 2714
@@ -27,6 +36,14 @@ BYTES_PER_BEAT = 16
 READ_LATENCY = 2
 FIRST_SLOT = 40
 IDLE_SOP_PROB = 0.5
+
+# commit hold of the channel store chapter
+HOLD_MAX = IRC_INC["SLV_IRC_COMMIT_HOLD_MAX"]
+ROWS = spec.SLV_NUM_ANT
+TILES_PER_PRB = spec.SLV_TILES_PER_PRB
+PRB_BEATS = spec.SLV_COV_BEATS + TILES_PER_PRB * ROWS
+CHANNEL_SCALE = 4.0 * (1 << spec.SLV_SAMPLE_FRAC) / np.sqrt(2)
+COMMIT_LIMIT = 2000
 
 
 class ChanBench:
@@ -54,6 +71,15 @@ class ChanBench:
         self.log = []
         self.prev_lookup = None
         self.lookup_log = []
+        self.due = False
+        self.due_cycle = None
+        self.due_after = None
+        self.commits = []
+        self.due_states = []
+        self.ws_writes = []
+        self.misplaced = 0
+        self.irc_mode = False
+        self.expected_tiles = None
         self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_ch"), dut.clk, dut.rst_n,
                                       reset_active_level=False)
         self.source.log.setLevel(logging.WARNING)
@@ -65,7 +91,10 @@ class ChanBench:
         dut.port_en.value = 0
         dut.tm_wr_slot.value = self.wr_slot
         dut.tm_wr_retag.value = 0
+        dut.tm_commit_due.value = 0
         dut.tm_commit.value = 0
+        dut.host_irc_load_en.value = 0
+        dut.host_irc_load_shift.value = 0
         dut.ing_cs_tile.value = 0
         dut.ing_cs_alloc.value = 0
         dut.dsp_cs_rd.value = 0
@@ -99,16 +128,19 @@ class ChanBench:
                     self.in_packet = False
                     self.packet_beats = 0
 
-            # slot controls
-            commit = retag = 0
+            # slot controls, the commit stays due until the store releases it as the top level does
+            retag = 0
             if self.pulse == "commit":
-                commit = 1
+                self.due = True
             elif self.pulse in ("retag", "retag_same"):
                 retag = 1
                 if self.pulse == "retag":
                     self.wr_slot = (self.wr_slot + 1) % 256
             self.pulse = None
-            dut.tm_commit.value = commit
+            first_due = self.due and self.due_cycle is None
+            if first_due:
+                self.due_cycle = cycle
+            dut.tm_commit_due.value = int(self.due)
             dut.tm_wr_retag.value = retag
             dut.tm_wr_slot.value = self.wr_slot
 
@@ -123,7 +155,12 @@ class ChanBench:
                 dut.dsp_cs_tile.value = read
                 self.read_checks[cycle + READ_LATENCY] = read
 
+            await Timer(1, "ps")
+            commit = int(self.due and not int(dut.cs_irc_hold.value))
+            dut.tm_commit.value = commit
             await ReadOnly()
+            if first_due:
+                self.due_states.append(self.irc_state())
 
             # tready rule and accepted beats
             if int(dut.s_ch_tvalid.value):
@@ -131,20 +168,35 @@ class ChanBench:
                 diff = slot_diff(field(tuser, SLOT_LSB, SLOT_W), self.wr_slot)
                 in_packet = self.in_packet or field(tuser, SOP_LSB, 1)
                 waits = in_packet and 0 < diff < LATE_LIMIT
-                expect_ready = self.port_en and not commit and not retag and not waits
-                assert int(dut.s_ch_tready.value) == int(bool(expect_ready)), f"tready rule broken at cycle {cycle}"
-                if int(dut.s_ch_tready.value):
+                expect_ready = self.port_en and not self.due and not retag and not waits
+                tready = int(dut.s_ch_tready.value)
+                # the covariance unit may hold beats back on top of the rule
+                if self.irc_mode:
+                    assert not tready or expect_ready, f"beat taken against the tready rule at cycle {cycle}"
+                else:
+                    assert tready == int(bool(expect_ready)), f"tready rule broken at cycle {cycle}"
+                if tready:
                     if in_packet:
                         self.in_packet = not int(dut.s_ch_tlast.value)
                         self.packet_beats = 0 if not self.in_packet else (
                             1 if field(tuser, SOP_LSB, 1) else self.packet_beats + 1)
                     self.accepted.append((int(dut.s_ch_tdata.value), tuser, int(dut.s_ch_tlast.value)))
                     self.accept_cycles.append(cycle)
-                    self.log.append(("beat", int(dut.s_ch_tdata.value), int(dut.s_ch_tlast.value), tuser,
-                                     self.wr_slot))
+                    if not self.irc_mode:
+                        self.log.append(("beat", int(dut.s_ch_tdata.value), int(dut.s_ch_tlast.value), tuser,
+                                         self.wr_slot))
+                    if self.due_after is not None and len(self.accepted) == self.due_after:
+                        self.pulse = "commit"
+                        self.due_after = None
             if commit:
                 self.log.append(("commit",))
                 self.wr_slot = (self.wr_slot + 1) % 256
+                self.commits.append((self.due_cycle, cycle))
+                self.due = False
+                self.due_cycle = None
+            if int(dut.cs_ws_wr_en.value):
+                self.ws_writes.append((cycle, int(dut.cs_ws_wr_prb.value), int(dut.cs_ws_wr_entry.value)))
+            self.misplaced += int(dut.cs_ev_cov_misplaced.value)
             if retag:
                 self.log.append(("retag",))
             self.late_pulses += int(dut.cs_ev_late_chan.value)
@@ -157,8 +209,7 @@ class ChanBench:
             self.prev_lookup = lookup
             if cycle in self.read_checks:
                 tile = self.read_checks.pop(cycle)
-                self.run_model()
-                expected = self.model.expected_h(tile)
+                expected = self.expect_h(tile)
                 got = int(dut.cs_h.value)
                 assert got == expected, f"cs_h of tile {tile} wrong at cycle {cycle}"
                 self.read_count += 1
@@ -184,6 +235,21 @@ class ChanBench:
             # gap after row 0 or row 2 of a tile
             if sop and self.in_packet and self.packet_beats % 2 == 1:
                 self.idle_sop_mid_tile += 1
+
+    def irc_state(self):
+        """What the covariance unit holds when the commit becomes due, to show which cases a run reached."""
+        irc = self.dut.u_irc
+        if not int(irc.irc_drain_q.value) or int(irc.irc_rec_bad_q.value):
+            return "no whole prb"
+        if int(irc.irc_rec_eng_q.value) and not int(irc.irc_taken_q.value):
+            return "waiting for the factorization"
+        return "in the drain"
+
+    def expect_h(self, tile):
+        if self.expected_tiles is not None:
+            return sum(row << (128 * index) for index, row in enumerate(self.expected_tiles[tile]))
+        self.run_model()
+        return self.model.expected_h(tile)
 
     def run_model(self):
         for entry in self.log:
@@ -228,6 +294,36 @@ class ChanBench:
             await self.drain()
         self.pulse = "commit"
         await self.cycles(3)
+
+    async def wait_commit(self, count):
+        for _ in range(COMMIT_LIMIT):
+            if len(self.commits) >= count:
+                return
+            await self.cycles(1)
+        raise AssertionError(f"no commit within {COMMIT_LIMIT} cycles")
+
+    async def check_tiles(self, expected):
+        """Look up every tile and read every valid one against the rows in expected, which lists every valid tile."""
+        self.lookup_log = []
+        for tile in range(NUM_TILE):
+            self.lookups.append((tile, tile % 16))
+        while self.lookups:
+            await self.cycles(1)
+        await self.cycles(3)
+        valid = {tile for (tile, _), bit, _ in self.lookup_log if bit}
+        assert valid == set(expected), f"valid tiles {sorted(valid ^ set(expected))} differ from the rule"
+        self.expected_tiles = expected
+        for tile in sorted(valid):
+            self.reads.append(tile)
+        while self.reads or self.read_checks:
+            await self.cycles(1)
+        self.expected_tiles = None
+
+    def assert_plain_commits(self):
+        """Without covariance packets every commit falls in the cycle in which it became due."""
+        assert self.commits, "no commit"
+        late = [(due, commit) for due, commit in self.commits if commit != due]
+        assert not late, f"commits held without a covariance packet: {late}"
 
     async def retag(self, same_slot=False):
         self.pulse = "retag_same" if same_slot else "retag"
@@ -292,6 +388,7 @@ async def write_and_read(dut):
     assert bench.late_pulses == 2
     assert bench.late_records == bench.model.late_records == [(2, (slot - 1) % 256), (5, (slot - 100) % 256)]
     assert bench.read_count == valid
+    bench.assert_plain_commits()
 
 
 @cocotb.test()
@@ -318,6 +415,7 @@ async def idle_bus_values_ignored(dut):
     assert bench.model.late_events == 1
     assert bench.late_pulses == 1
     assert bench.late_records == bench.model.late_records == [(2, (slot - 1) % 256)]
+    bench.assert_plain_commits()
 
 
 @cocotb.test()
@@ -342,6 +440,7 @@ async def wait_then_swap(dut):
     valid = await bench.check_active_bank()
     assert valid == 6
     assert bench.late_pulses == 0
+    bench.assert_plain_commits()
 
 
 @cocotb.test()
@@ -376,6 +475,7 @@ async def retag_and_swap_clear(dut):
     assert bench.model.retag_rows[-1] != 0, "the retag did not split a tile"
     assert lost == list(range(400, 400 + len(lost))) and len(lost) < 40, f"tiles lost to the retag: {lost}"
     assert valid == 40 - len(lost)
+    bench.assert_plain_commits()
 
 
 @cocotb.test()
@@ -392,6 +492,7 @@ async def commit_mid_packet(dut):
     assert bench.model.late_events == 1
     assert bench.late_pulses == 1
     assert bench.late_records == bench.model.late_records
+    bench.assert_plain_commits()
 
 
 @cocotb.test()
@@ -419,6 +520,7 @@ async def reset_mid_packet(dut):
     await bench.commit()
     valid = await bench.check_active_bank()
     assert valid == 2
+    bench.assert_plain_commits()
 
 
 @cocotb.test()
@@ -432,6 +534,164 @@ async def past_last_tile(dut):
     valid = await bench.check_active_bank()
     assert valid == 3
     assert bench.model.valid[bench.model.act] == {816, 817, 818}
+    bench.assert_plain_commits()
+
+
+class IrcPrb:
+    """One PRB of an IRC packet with the whitening that the bit-exact model gives it."""
+
+    def __init__(self, rng, nvar, alloc):
+        np_rng = np.random.default_rng(rng.randrange(1 << 30))
+        nvar_value = nvar / (1 << spec.SLV_NVAR_FRAC)
+        interferers = rng.randrange(1, 4)
+        power = nvar_value * 10 ** (rng.uniform(0, 30) / 10) / interferers
+        gains = (np_rng.standard_normal((ROWS, interferers)) + 1j * np_rng.standard_normal((ROWS, interferers)))
+        matrix = power / 2 * gains @ gains.conj().T + nvar_value * np.eye(ROWS)
+        self.cov, self.cexp = irc_model.covariance_codes(matrix)
+        self.tiles = [[[(self.sample(rng), self.sample(rng)) for _ in range(ROWS)] for _ in range(ROWS)]
+                      for _ in range(TILES_PER_PRB)]
+        whitening = irc_model.prb_whitening(self.cov, self.cexp, nvar, 0, 0)
+        self.entry = irc_model.store_entry(whitening.wm, whitening.e, alloc)
+        self.whitened = [[pack_channel_row(row) for row in irc_model.whiten_channel(whitening.wm, whitening.e, tile)]
+                         for tile in self.tiles]
+
+    @staticmethod
+    def sample(rng):
+        return max(-32768, min(32767, int(round(rng.gauss(0, CHANNEL_SCALE)))))
+
+
+def irc_beats(prbs, alloc, first_tile, nvar, slot):
+    """Beats of an IRC packet, the pair of each PRB ahead of its twelve tile beats."""
+    beats = []
+    for index, prb in enumerate(prbs):
+        prb_tile = first_tile + TILES_PER_PRB * index
+        for word in pack_covariance_beats(prb.cov):
+            beats.append((word, ChannelBeat(0, alloc, prb_tile, nvar, slot, cov=True, cexp=prb.cexp).user_word()))
+        for offset, tile in enumerate(prb.tiles):
+            for row in tile:
+                beats.append((pack_channel_row(row), ChannelBeat(0, alloc, prb_tile + offset, nvar, slot).user_word()))
+    beats[0] = (beats[0][0], beats[0][1] | (1 << SOP_LSB))
+    return beats
+
+
+async def interrupted_packet(bench, prb_count, due_after, first_tile, pause_prob=0.0, alloc=3, nvar=0x0900):
+    """Send an IRC packet for the write bank and make the commit due after due_after of its beats are taken.
+
+    Checks the commit hold rule and returns the cycles from the due cycle to the commit and whether a PRB was
+    only partly taken."""
+    bench.irc_mode = True
+    slot = bench.wr_slot
+    prbs = [IrcPrb(bench.rng, nvar, alloc) for _ in range(prb_count)]
+    beats = irc_beats(prbs, alloc, first_tile, nvar, slot)
+    taken_before = len(bench.accepted)
+    commits_before = len(bench.commits)
+    writes_before = len(bench.ws_writes)
+    late_before = bench.late_pulses
+    bench.source.set_pause_generator(iter(lambda: bench.rng.random() < pause_prob, None))
+    bench.due_after = taken_before + due_after
+    await bench.send(beats)
+    await bench.wait_commit(commits_before + 1)
+    await bench.source.wait()
+    await bench.cycles(4)
+    due, commit = bench.commits[-1]
+
+    # rule 2, nothing taken from the due cycle to the commit
+    cycles = bench.accept_cycles[taken_before:]
+    assert sum(cycle < due for cycle in cycles) == due_after
+    assert not [cycle for cycle in cycles if due <= cycle <= commit], "a beat was taken while the commit was due"
+
+    # rule 3, whole PRBs are written, the rest abandoned
+    whole = due_after // PRB_BEATS
+    first_prb = first_tile // TILES_PER_PRB
+    writes = bench.ws_writes[writes_before:]
+    assert sorted(prb for _, prb, _ in writes) == list(range(first_prb, first_prb + whole)), "whitening writes"
+    for cycle, prb, entry in writes:
+        assert entry == prbs[prb - first_prb].entry, f"whitening entry of PRB {prb}"
+        assert cycle < commit, f"PRB {prb} written after the commit"
+    last_write = max([cycle for cycle, _, _ in writes], default=due - 1)
+    assert commit == max(due, last_write + 1), f"commit at {commit}, due at {due}, last whole PRB written at {last_write}"
+
+    # rule 4, the bound
+    assert commit - due <= HOLD_MAX, f"commit {commit - due} cycles after it became due"
+
+    # rule 5, the rest of the packet is late
+    assert bench.late_pulses - late_before == int(due_after < len(beats)), "late packet events"
+    expected = {}
+    for index in range(whole):
+        for offset in range(TILES_PER_PRB):
+            expected[first_tile + TILES_PER_PRB * index + offset] = prbs[index].whitened[offset]
+    await bench.check_tiles(expected)
+    return commit - due, due_after % PRB_BEATS != 0
+
+
+async def end_of_hold_tests(bench, abandoned):
+    """A plain packet for the new write bank ends the abandoned PRB, which leaves as a dropped PRB."""
+    bench.source.set_pause_generator(iter(lambda: False, None))
+    await bench.send(bench.packet(0, 600, 1, 0x0100, bench.wr_slot))
+    await bench.source.wait()
+    await bench.cycles(2 * IRC_INC["SLV_IRC_PRB_CYCLES"])
+    assert bench.misplaced == abandoned, f"{bench.misplaced} dropped PRBs for {abandoned} abandoned"
+
+
+@cocotb.test()
+async def hold_mid_prb(dut):
+    """A commit due in the middle of a PRB waits only for the PRBs taken whole and abandons the partly taken one."""
+    bench = ChanBench(dut, SEED_CHAN_HOLD_MID_PRB)
+    await bench.start()
+    abandoned = 0
+    for due_after in (2 * PRB_BEATS + 7, PRB_BEATS + 2, 3 * PRB_BEATS + 13):
+        _, partial = await interrupted_packet(bench, 6, due_after, 30, pause_prob=0.2)
+        abandoned += partial
+    await end_of_hold_tests(bench, abandoned)
+    assert abandoned == 3
+
+
+@cocotb.test()
+async def hold_after_last_beat(dut):
+    """A commit due right after a packet's last beat waits until every PRB is written."""
+    bench = ChanBench(dut, SEED_CHAN_HOLD_LAST_BEAT)
+    await bench.start()
+    waited, partial = await interrupted_packet(bench, 3, 3 * PRB_BEATS, 90)
+    assert not partial
+    assert waited > 0, "the last PRB was written before the commit became due"
+    assert bench.due_states[-1] == "waiting for the factorization"
+    await end_of_hold_tests(bench, 0)
+
+
+@cocotb.test()
+async def hold_sweep_every_beat(dut):
+    """The commit becomes due after every beat count of a four-PRB packet, source always valid: worst case."""
+    bench = ChanBench(dut, SEED_CHAN_HOLD_SWEEP)
+    await bench.start()
+    waits = {}
+    abandoned = 0
+    for due_after in range(1, 4 * PRB_BEATS + 1):
+        waits[due_after], partial = await interrupted_packet(bench, 4, due_after, 3 * due_after)
+        abandoned += partial
+    await end_of_hold_tests(bench, abandoned)
+    worst = max(waits, key=waits.get)
+    dut._log.info("worst hold %d cycles, due after %d beats, bound %d", waits[worst], worst, HOLD_MAX)
+    states = set(bench.due_states)
+    assert {"waiting for the factorization", "in the drain", "no whole prb"} <= states, f"states reached: {states}"
+
+
+@cocotb.test()
+async def hold_random_pauses(dut):
+    """Commits due at random points of IRC packets with source pauses."""
+    bench = ChanBench(dut, SEED_CHAN_HOLD_PAUSES)
+    await bench.start()
+    abandoned = 0
+    worst = 0
+    for _ in range(12):
+        prb_count = bench.rng.randrange(1, 8)
+        due_after = bench.rng.randrange(1, prb_count * PRB_BEATS + 1)
+        first_tile = TILES_PER_PRB * bench.rng.randrange(0, 273 - prb_count)
+        waited, partial = await interrupted_packet(bench, prb_count, due_after, first_tile, pause_prob=0.4)
+        worst = max(worst, waited)
+        abandoned += partial
+    await end_of_hold_tests(bench, abandoned)
+    dut._log.info("worst hold %d cycles with pauses, bound %d", worst, HOLD_MAX)
+
 
 
 def test_chan_store():
@@ -445,4 +705,5 @@ def test_chan_store():
         rtl / "sim" / "fakeram7_256x256.v",
     ]
     slv_runner.run("chan_store", "slv_chan_store", "test_chan_store", Path(__file__).parent, sources,
-                   SEED_CHAN_BUILD, extra_sources=[rtl / "checkers" / "slv_chan_store_chk.sv"])
+                   SEED_CHAN_BUILD, extra_sources=[rtl / "checkers" / "slv_chan_store_chk.sv",
+                                                   rtl / "checkers" / "slv_irc_chk.sv"], public_depth=2)

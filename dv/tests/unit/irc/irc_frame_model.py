@@ -169,6 +169,11 @@ class IrcFrameModel:
         if beat.last:
             self.in_packet = False
 
+    def abandon(self):
+        """A commit drops the PRB of which part is taken, whatever of it is taken afterwards."""
+        if self.in_packet and self.irc and (self.cov or self.tiles):
+            self.spoiled = True
+
     def _plain(self, beat):
         tile = self.first + self.plain_beat // ROWS
         if self.plain_beat % ROWS == 0 and (self.plain_beat == 0 or tile % TILES_PER_PRB == 0) and tile <= LAST_TILE:

@@ -37,6 +37,7 @@ SEED_IRC_FIRST_TILE = 3517
 SEED_IRC_PAST_272 = 3518
 SEED_IRC_SECOND_BEAT = 3519
 SEED_IRC_TILE_INDEX = 3520
+SEED_IRC_ABANDON = 3521
 
 CLOCK_PS = 2714
 PRB_CYCLES = IRC_INC["SLV_IRC_PRB_CYCLES"]
@@ -189,6 +190,7 @@ class IrcBench:
         dut.irc_out_ready.value = 0
         dut.irc_load_en.value = 0
         dut.irc_load_shift.value = 0
+        dut.irc_abandon.value = 0
         for _ in range(3):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -207,10 +209,12 @@ class IrcBench:
         self.dut.irc_load_en.value = enable
         self.dut.irc_load_shift.value = shift
 
-    async def run(self, beats, plain_flags=None, limit=None, reset_after=None, reset_cycles=4, loading_change=0.0):
+    async def run(self, beats, plain_flags=None, limit=None, reset_after=None, reset_cycles=4, loading_change=0.0,
+                  abandon_after=None):
         """Send beats; plain_flags[n] marks a beat of a plain packet whose pass-through is checked.
 
-        reset_after resets the unit once that many beats have been taken. Returns when every beat is
+        reset_after resets the unit once that many beats have been taken, abandon_after pulses irc_abandon
+        then in a cycle without input or output handshake, as a commit does. Returns when every beat is
         taken and the unit has been idle for a while."""
         dut = self.dut
         pending = list(beats)
@@ -270,6 +274,10 @@ class IrcBench:
                     await self.reset(reset_cycles)
                     reset_after = None
                     holding = False
+                if abandon_after is not None and taken == abandon_after:
+                    await self.abandon()
+                    abandon_after = None
+                    holding = False
             idle = idle + 1 if not pending and not out_valid else 0
             if not pending and idle > 2 * PRB_CYCLES:
                 self._drive_idle()
@@ -301,6 +309,15 @@ class IrcBench:
         await RisingEdge(dut.clk)
         self.cycle += 1
         self.reset_cycle = self.cycle
+
+    async def abandon(self):
+        dut = self.dut
+        self._drive_idle()
+        dut.irc_out_ready.value = 0
+        dut.irc_abandon.value = 1
+        await RisingEdge(dut.clk)
+        self.cycle += 1
+        dut.irc_abandon.value = 0
 
     async def idle(self, cycles):
         self._drive_idle()
@@ -892,6 +909,33 @@ async def reset_mid_packet(dut):
                         f"{[describe_write(w) for w in model.expected.writes]}, got "
                         f"{[describe_write(w) for w in writes_after]}")
     report(failures, [f"reset after beat {cut} of a 3-PRB IRC packet, then a 2-PRB packet"])
+
+
+@cocotb.test()
+async def abandon_partly_taken_prb(dut):
+    """A commit that finds a PRB partly taken drops it even when the rest of its beats follow, and only it."""
+    bench = IrcBench(dut, SEED_IRC_ABANDON, in_gap=0.2, out_stall=0.2)
+    await bench.start()
+    rng = bench.rng
+    nvar = random_nvar(rng)
+    model = IrcFrameModel()
+    cases = []
+    # the pair only, its first beat, tile beats, eleven tile beats, a prb boundary and the packet's end
+    for index, cut in enumerate((PRB_BEATS + 4, PRB_BEATS + 3, 3, 1, 2 * (PRB_BEATS + 2) - 1, PRB_BEATS + 2,
+                                 3 * (PRB_BEATS + 2))):
+        beats = irc_packet(index, 30 * index, nvar, [random_prb(rng, nvar) for _ in range(3)])
+        await bench.run(beats, abandon_after=cut)
+        for beat in beats[:cut]:
+            model.beat(beat, 0, 0)
+        model.abandon()
+        for beat in beats[cut:]:
+            model.beat(beat, 0, 0)
+        cases.append(f"irc_abandon after beat {cut} of a 3-PRB packet")
+    failures = []
+    compare(bench, model.expected, "abandon_partly_taken_prb", failures)
+    assert model.expected.misplaced == 5, f"the model drops {model.expected.misplaced} PRBs"
+    assert len(model.expected.writes) == 16
+    report(failures, cases)
 
 
 @cocotb.test()
