@@ -282,7 +282,7 @@ The commit is held only while the covariance unit still holds PRBs of an IRC
 packet that it took whole (both covariance beats and all twelve tile beats
 accepted at the port) before the commit became due, until each of them has
 been written into the write bank of the channel store and of the whitening
-store. The commit takes place at most ``SLV_IRC_COMMIT_HOLD_MAX`` = 96 cycles
+store. The commit takes place at most ``SLV_IRC_COMMIT_HOLD_MAX`` = 64 cycles
 after it became due. A plain packet never holds the commit.
 
 A PRB of which only part was taken when the commit became due is abandoned.

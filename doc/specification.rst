@@ -374,7 +374,7 @@ No channel beat is taken while the commit is due. The commit is held only
 while the covariance unit still holds PRBs of an IRC packet that it took whole
 before the commit became due, until they are written into the write banks of
 the channel store and the whitening store, and it takes place at most
-``SLV_IRC_COMMIT_HOLD_MAX`` = 96 cycles after it became due. A PRB that was
+``SLV_IRC_COMMIT_HOLD_MAX`` = 64 cycles after it became due. A PRB that was
 only partly taken is abandoned, and the rest of its packet is late. The
 interface document, section Slot boundary, gives the cycles.
 

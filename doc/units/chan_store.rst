@@ -116,7 +116,7 @@ whitening entry, and the commit can take place in the next cycle. The PRB's
 second half and valid bit are written in that cycle, into the bank that is
 the write bank before the swap.
 
-The commit takes place at most ``SLV_IRC_COMMIT_HOLD_MAX`` = 96 cycles after
+The commit takes place at most ``SLV_IRC_COMMIT_HOLD_MAX`` = 64 cycles after
 it became due. A plain packet never raises the hold, so plain commits keep
 their timing, and a held commit counts as deferred (``tm_deferred``).
 

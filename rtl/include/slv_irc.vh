@@ -25,5 +25,5 @@ localparam SLV_BANK_W = 1;
 // covariance unit budget per prb
 localparam SLV_IRC_PRB_CYCLES = 64;
 // cycles from a due commit to the commit, at most, while whole prbs leave the covariance unit
-localparam SLV_IRC_COMMIT_HOLD_MAX = 96;
+localparam SLV_IRC_COMMIT_HOLD_MAX = 64;
 /* verilator lint_on UNUSEDPARAM */
