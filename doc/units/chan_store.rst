@@ -84,8 +84,9 @@ cannot take a beat.
 The write path frames the beats that leave ``slv_irc`` (start flag, tile
 index and TLAST from its output TUSER) and judges the slot tag of each of them
 again against ``tm_wr_slot`` of the cycle in which it leaves. A beat whose tag
-no longer matches, because a commit or a retag came between its admission and
-its output, is not written, and its tile stays invalid. A beat with
+no longer matches, because a retag, or a commit after its PRB was abandoned,
+came between its admission and its output, is not written, and its tile stays
+invalid. A beat with
 ``irc_out_keep`` low counts in the tile sequence but is not written either.
 The output is taken in every cycle but those of ``tm_commit`` and
 ``tm_wr_retag`` and while ``port_en`` is low.
@@ -98,62 +99,90 @@ store in a commit cycle.
 Commit hold
 -----------
 
-The commit is due in every cycle in which a table is pending,
-``ing_commit_ok`` is high and ``tm_capture`` is low, which is the timing
-controller's commit condition without the hold. With no symbol in progress
-at the slot strobe, the commit becomes due in the second cycle after the
-cycle in which ``slot_strobe`` is high. TREADY is low in every cycle in which
-the commit is due, so no channel beat is taken from the cycle in which it
-becomes due up to and including the commit cycle.
+The commit is due (``tm_commit_due``) in every cycle in which a table is
+pending, ``ing_commit_ok`` is high and ``tm_capture`` is low, which is the
+timing controller's commit condition without the hold. TREADY is low in every
+cycle in which the commit is due, so no channel beat is taken from the cycle
+in which it becomes due up to and including the commit cycle. The output of
+``slv_irc`` is still taken while the commit is due and held.
 
-The commit is held (``cs_irc_hold`` masks ``ing_commit_ok`` at the top level)
-while ``slv_irc`` holds a PRB that it took whole, that is both covariance
+The commit is held (``cs_irc_hold``, which masks ``ing_commit_ok`` at the top
+level) while ``slv_irc`` holds a PRB that it took whole, with both covariance
 beats and all twelve tile beats, that is good, lies below PRB 273 and is
-tagged for the write bank. Such a PRB can only have been completed before
-the commit became due, because no beat is taken after that. The hold ends
-with the handshake of the PRB's twelfth output beat, which also writes its
-whitening entry, and the commit can take place in the next cycle. The PRB's
-second half and valid bit are written in that cycle, into the bank that is
-the write bank before the swap.
+tagged for the write bank (``irc_whole`` and the slot tag of its output
+beats). Because no beat is taken once the commit is due, only the PRB that was
+completed before can raise the hold, and ``slv_irc`` holds at most one such
+PRB. The hold ends with the handshake of the PRB's twelfth output beat, which
+also writes its whitening entry. The PRB's second half and valid bit are
+written in the next cycle, into the bank that was the write bank before, so
+the commit can take place in that cycle.
+
+.. list-table:: Commit timing with no symbol in progress at the slot strobe
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - ``slot_strobe`` high
+     - ``S``
+   * - ``tm_capture``
+     - ``S + 1``
+   * - commit due, channel TREADY low
+     - ``S + 2``
+   * - commit without a whole PRB in ``slv_irc``
+     - ``S + 2``
+   * - commit with a whole PRB in ``slv_irc``
+     - the cycle after the handshake of its twelfth output beat
 
 The commit takes place at most ``SLV_IRC_COMMIT_HOLD_MAX`` = 64 cycles after
-it became due. A plain packet never raises the hold, so plain commits keep
-their timing, and a held commit counts as deferred (``tm_deferred``).
+it became due. The longest hold is that of a PRB whose twelfth tile beat is
+taken in the cycle before the commit becomes due, eleven cycles after its
+factorization started, and lasts 62 cycles. A plain packet never raises the
+hold, so plain commits keep their timing. A held commit counts as deferred
+(``tm_deferred``).
 
 A PRB of which only part was taken when the commit became due is abandoned.
-The commit marks it dropped inside ``slv_irc``, so none of its tiles becomes
-valid and its whitening entry stays invalid. It leaves ``slv_irc`` as a
-dropped PRB when the next packet starts and pulses ``cs_ev_cov_misplaced``
-once. The rest of its packet carries
-the tag of the slot that is now active, so it is late. It is accepted,
-dropped and counted once per packet (``cs_ev_late_chan``), and the tiles of
-the PRBs that it carries stay invalid, so the ingest erases them.
+The commit (``irc_abandon``) marks it dropped inside ``slv_irc``, so none of
+its tiles becomes valid and its whitening entry stays invalid, whatever
+arrives for it later. It leaves ``slv_irc`` as a dropped PRB when the next
+packet starts and then pulses ``cs_ev_cov_misplaced`` once. The rest of its
+packet carries the tag of the slot that is now active and is late. It is
+accepted, dropped and counted once per packet (``cs_ev_late_chan``), and the
+tiles of its PRBs stay invalid, so the ingest erases them. A retag is handled
+as before. A PRB whose tag no longer matches the write bank after a retag does
+not hold the commit, and its beats are not written.
 
 Whitening store
 ---------------
 
 ``slv_irc_store`` holds one entry of ``SLV_WS_ENTRY_W`` bits per PRB in two
-banks, swapped together with the channel banks at ``tm_commit``. Each bank is
-2 deep x 2 wide ``slv_ram_sp`` of 256 x 256 bits (``fakeram7_256x256``), PRB
-``p`` at address ``p[7:0]`` of depth macro ``p[8]``. The 273 valid bits of
-each bank are flops. A write sets the PRB's valid bit in the write bank, a
-clear drops it, and the swap clears every valid bit of the bank that becomes
-the write bank.
+banks. Each bank is 2 deep x 2 wide ``slv_ram_sp`` of 256 x 256 bits
+(``fakeram7_256x256``), PRB ``p`` at address ``p[7:0]`` of depth macro
+``p[8]``. The 273 valid bits of each bank are flops. A write sets the PRB's
+valid bit in the write bank, a clear drops it, and the swap clears every valid
+bit of the old active bank, which becomes the write bank.
+
+The store keeps no bank state of its own. Its active and write bank
+(``ws_act_bank``, ``ws_wr_bank``) are the channel store's ``cs_act_bank`` and
+``cs_wr_bank``, and ``ws_swap`` is ``tm_commit``, which the store uses for the
+valid-bit clear and for the read in the swap cycle.
 
 The ingest reads the active bank. ``ws_rd_entry`` and ``ws_rd_valid`` return
 ``SLV_WS_RD_LAT`` = 1 cycle after ``ws_rd_en`` and are undefined in other
-cycles. A read in the swap cycle already reads the new active bank. Because
-writes never fall in a swap cycle, the read and the write never address the
-same bank in one cycle.
+cycles. A read in the swap cycle already reads the write bank, which becomes
+the active bank. Because writes never fall in a swap cycle, the read and the
+write never address the same bank in one cycle.
 
 Bank swap and retag
 -------------------
 
-At the end of the ``tm_commit`` cycle the write bank becomes the active bank.
-Every valid bit of the old active bank is cleared in the same cycle, because
-it becomes the new write bank. ``tm_wr_retag`` clears every valid bit of the
-write bank. The slot tag of the write bank is ``tm_wr_slot`` itself, so the
-store keeps no tag of its own.
+``cs_act_bank_q`` is the one bank state of the channel store and the
+whitening store. The write bank is the bank after the active bank, and both
+are selected in one place, widened by ``SLV_NUM_BANK`` and ``SLV_BANK_W`` in
+``slv_irc.vh``. At the end of the ``tm_commit`` cycle the write bank becomes
+the active bank. Every valid bit of the old active bank is cleared in the same
+cycle, because it becomes the new write bank. ``tm_wr_retag`` clears every
+valid bit of the write bank of the channel store. The slot tag of the write
+bank is ``tm_wr_slot`` itself, so the store keeps no tag of its own.
 
 Noise reciprocal
 ----------------
@@ -257,6 +286,10 @@ Interface
      - in
      - 1
      - clear the write bank, swap the banks
+   * - ``tm_commit_due``
+     - in
+     - 1
+     - the commit is due, TREADY low
    * - ``ing_cs_tile``, ``ing_cs_alloc``
      - in
      - 10, 4
@@ -296,7 +329,11 @@ Interface
    * - ``cs_irc_hold``
      - out
      - 1
-     - a covariance packet is still inside ``slv_irc``, the commit waits
+     - a whole PRB for the write bank is inside ``slv_irc``, the commit waits
+   * - ``cs_act_bank``, ``cs_wr_bank``
+     - out
+     - ``SLV_BANK_W``
+     - active and write bank, also those of the whitening store
 
 Figures
 -------
@@ -319,7 +356,11 @@ Figures
    * - fourth beat to valid bit
      - set at the end of the next cycle
      - ``a_valid_rise`` in the checker
-   * - synthesis at the slow corner, layout estimate, with ``slv_irc``
+   * - commit due to commit, longest hold
+     - 62 cycles, against 64 (``SLV_IRC_COMMIT_HOLD_MAX``)
+     - ``hold_sweep_every_beat``
+   * - synthesis at the slow corner, layout estimate, with ``slv_irc``, before
+       the bounded commit hold
      - 63,041 cells, 8,459 registers and 16 macros, worst slack +0.1 ps on
        a path of ``slv_irc`` (``irc_issue_q`` to a product register of
        ``slv_irc_wcol``); the netlist as written, with ideal clocks, has
@@ -330,16 +371,36 @@ Verification
 ------------
 
 The checker ``rtl/checkers/slv_chan_store_chk.sv`` asserts the AXI-Stream hold
-rule, TREADY low without ``port_en`` and during a swap or retag, writes only to
-the write bank and below tile 819, the reciprocal three cycles after an
-accepted start beat, and that a valid bit rises only with the write of that
-tile's second half in that bank.
+rule, TREADY low without ``port_en``, while the commit is due and during a
+retag, writes only to the write bank and below tile 819, the reciprocal three
+cycles after an accepted start beat, and that a valid bit rises only with the
+write of that tile's second half in that bank. For the commit hold it asserts
+that the commit falls exactly when it is due and not held, that only a whole
+PRB holds it, that it comes at most ``SLV_IRC_COMMIT_HOLD_MAX`` cycles after
+it became due, and that a whole PRB tagged for the write bank always reaches
+the whitening store unless a retag came after it. The whitening store's
+checker asserts that its bank roles differ and change only with its swap, the
+write bank becoming the active bank.
 
 The testbench sends packets through an AXI-Stream source with random pauses
-and checks the TREADY rule in every cycle. A transaction model fed with the
-accepted beats, swaps, retags and resets predicts the valid bits, the data and
-the reciprocals. After each swap every tile is looked up, and every valid tile
-is read back to back with ``cs_h`` compared in cycle ``t+2``.
+and checks the TREADY rule in every cycle. It raises the commit as the top
+level does, due until ``cs_irc_hold`` is low. A transaction model fed with
+the accepted beats, swaps, retags and resets predicts the valid bits, the data
+and the reciprocals of plain packets. After each swap every tile is looked up,
+and every valid tile is read back to back with ``cs_h`` compared in cycle
+``t+2``. Every commit of the plain tests must fall in the cycle in which it
+became due.
+
+The tests of the commit hold send IRC packets and make the commit due after a
+given number of accepted beats. The expected values come from
+``dv/model/irc_model.py`` and the rule of section Commit hold: the PRBs whose
+fourteen beats were all taken before the due cycle are written with the
+model's whitened tiles and whitening entries, and every other tile of the
+packet is invalid. No beat may be taken from the due cycle to the commit,
+every whole PRB must be written before the commit, and the commit must fall
+in the due cycle or in the cycle after the last whole PRB's store write,
+within the bound. The rest of the packet must raise one late event, and every
+abandoned PRB one dropped-PRB event when the next packet starts.
 
 .. list-table:: Unit test results (``cd dv && python3 -m pytest -q tests/unit/chan_store``)
    :header-rows: 1
@@ -376,6 +437,22 @@ is read back to back with ``cs_h`` compared in cycle ``t+2``.
        of packet set in half of them) on every cycle with TVALID low, 44
        tiles read back against the model, one late packet
      - pass
+   * - ``hold_mid_prb``
+     - three 6-PRB packets with 20% pauses, commit due after 7 beats of PRB
+       2, 2 beats of PRB 1 and 13 beats of PRB 3
+     - pass
+   * - ``hold_after_last_beat``
+     - commit due right after the last beat of a 3-PRB packet, whose last PRB
+       waits for its factorization
+     - pass, held 62 cycles
+   * - ``hold_sweep_every_beat``
+     - 4-PRB packets, source always valid, commit due after each of 1 to 56
+       beats, reaching a PRB waiting for its factorization, one being
+       emitted and none
+     - pass, longest hold 62 cycles after 14 beats
+   * - ``hold_random_pauses``
+     - twelve packets of 1 to 7 PRBs with 40% pauses, commit due at random
+     - pass, longest hold 51 cycles
    * - ``nrec_sweep``
      - all 65,536 variances through ``slv_nrec`` one per cycle against the
        model

@@ -428,6 +428,17 @@ of an IRC packet as a plain packet, twelve beats per PRB. A good PRB's entry
 {alloc, e, W} is written to the write bank (``ws_wr_en``) with the handshake
 of its twelfth output beat, for PRBs below 273.
 
+``irc_whole`` is high while the unit holds a good PRB below 273 that it took
+whole, from the cycle after its twelfth tile beat is taken up to and
+including the handshake of its twelfth output beat. The channel store holds
+the slot commit on it.
+
+A pulse on ``irc_abandon`` (the commit) marks the current PRB as dropped when
+a covariance beat or a tile beat has been taken for it. Its factorization
+does not start after that, and it is emitted as a dropped PRB whatever beats
+arrive for it later. A PRB with no beat taken is not affected. The pulse falls
+in a cycle in which no input beat is offered.
+
 A plain packet passes with ``irc_in_ready`` equal to ``irc_out_ready`` and its
 beats unchanged with ``irc_out_keep`` high. Its first beat waits only while
 the last PRB of an earlier IRC packet is still leaving. With the handshake of
@@ -475,6 +486,10 @@ the packet's allocation index (``SLV_WS_ALLOC_LSB``), 266 bits in all.
      - in
      - 1, ``SLV_IRC_LOAD_SHIFT_W``
      - ``IRC_CTRL`` loading fields
+   * - ``irc_abandon``
+     - in
+     - 1
+     - the commit, which drops a partly taken PRB
    * - ``irc_out_valid``, ``irc_out_ready``, ``irc_out_last``
      - out, in, out
      - 1
@@ -488,6 +503,10 @@ the packet's allocation index (``SLV_WS_ALLOC_LSB``), 266 bits in all.
      - 1
      - low for a beat of a dropped PRB, which is not written but counts in
        the tile's beat sequence
+   * - ``irc_whole``
+     - out
+     - 1
+     - a good PRB below 273 taken whole is inside the unit
    * - ``ws_wr_en``, ``ws_wr_prb``, ``ws_wr_entry``
      - out
      - 1, ``SLV_WS_AW``, ``SLV_WS_ENTRY_W``
@@ -706,6 +725,13 @@ the pytest case ``test_irc[<test>]``.
      - IRC and plain packets, ``ws_wr_en`` in the handshake cycle of the PRB's
        twelfth output beat and ``ws_clr_en`` in that of row 0
      - pass
+   * - ``abandon_partly_taken_prb``
+     - ``irc_abandon`` after the first covariance beat, the pair, one and
+       eleven tile beats, at a PRB boundary and after TLAST, with the rest of
+       each packet sent afterwards, 20% pauses on each side: five dropped PRBs
+       and sixteen writes against the transaction model with the abandon
+       applied
+     - pass
    * - ``plain_after_irc_budget``
      - a plain packet directly behind an IRC packet of two PRBs, source always
        valid and sink always ready, its first beat held at most
@@ -717,4 +743,6 @@ the pytest case ``test_irc[<test>]``.
        on each directed framing stimulus
      - pass
 
-The checker ``rtl/checkers/slv_irc_chk.sv`` is bound in every run.
+The checker ``rtl/checkers/slv_irc_chk.sv`` is bound in every run. Among
+its assertions, a PRB abandoned by ``irc_abandon`` is always emitted as
+dropped.

@@ -24,6 +24,12 @@ active slot (``tm_act_slot``), ``tm_act_valid`` is set for good and the
 pending table is gone. ``tm_deferred`` is set at the end of any cycle in which
 a table is pending and ``ing_commit_ok`` is low, and is cleared by the commit.
 
+At the top level, ``ing_commit_ok`` is the ingest's commit window masked by
+the channel store's commit hold (``cs_irc_hold``), so a held commit counts as
+deferred. The same condition without the hold makes the commit due, and the
+channel stream takes no beat while it is due. The channel store chapter,
+section Commit hold, gives the cycles.
+
 ``host_slot_load`` loads ``tm_slot_next`` at the end of the cycle in which it
 is high. In a capture cycle the load comes after the capture, so the captured
 table keeps the old number and the loaded number goes to the next slot strobe.
