@@ -655,6 +655,7 @@ async def hold_after_last_beat(dut):
     assert not partial
     assert waited > 0, "the last PRB was written before the commit became due"
     assert bench.due_states[-1] == "waiting for the factorization"
+    dut._log.info("held %d cycles, bound %d", waited, HOLD_MAX)
     await end_of_hold_tests(bench, 0)
 
 
