@@ -2,6 +2,7 @@ import itertools
 
 import numpy as np
 import pytest
+from scipy import integrate
 
 from model import float_ref as ref
 from model import irc_float_ref as irc
@@ -52,6 +53,20 @@ def plug_in_mutual_information(symbols, bits):
     marginal_symbol = joint.sum(axis=0, keepdims=True)
     used = joint > 0
     return float(np.sum(joint[used] * np.log2(joint[used] / (marginal_bit * marginal_symbol)[used])))
+
+
+def test_j_function_against_adaptive_quadrature():
+    for sigma in (0.3, 1.0, 1.4, 2.4, 3.9, 8.0):
+        mean = sigma ** 2 / 2
+
+        def integrand(llr):
+            density = np.exp(-(llr - mean) ** 2 / (2 * sigma ** 2)) / np.sqrt(2 * np.pi * sigma ** 2)
+            return density * np.log2(1 + np.exp(-llr))
+
+        expected = 1 - integrate.quad(integrand, mean - 20 * sigma, mean + 20 * sigma, limit=200)[0]
+        assert prior_ref.j_function(sigma) == pytest.approx(expected, abs=1e-9)
+    assert prior_ref.j_function(0.0) == 0.0
+    assert prior_ref.j_function(40.0) == pytest.approx(1.0, abs=1e-12)
 
 
 @pytest.mark.parametrize("target", prior_ref.PRIOR_MI)
