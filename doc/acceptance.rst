@@ -247,6 +247,273 @@ vectors per point and seed ``STUDY_SEED``. The slots of these tests start
 for up to 64 cycles per PRB and its last PRB leaves the covariance unit after
 the source has finished.
 
+A priori input
+--------------
+
+The a priori input is not built yet, and neither are its acceptance tests.
+Only the floating-point references that those tests will use exist, in
+``dv/model/prior_float_ref.py``. They take the constellations, the
+real-valued model, the sorted QR and the whitening from ``float_ref.py`` and
+``irc_float_ref.py``, and share no code with the bit-exact models.
+
+Priors and LLRs are natural LLRs, ln(P(b=0)/P(b=1)), in NR bit order. A
+hypothesis x is ranked by the metric ``|y - Hx|^2 + nvar P(x)``, where the
+penalty ``P(x)`` is the sum of ``|L|`` over the bits of x whose value
+disagrees with the sign of their prior ``L``. The penalty differs from the
+usual prior term, the sum of ``-(1 - 2b) L / 2``, by a constant per vector,
+so both give the same max-log LLRs. The a posteriori LLR of a bit is
+``(d1 - d0) / nvar``, with ``d0`` and ``d1`` the smallest metrics with the bit
+at 0 and at 1, and the extrinsic LLR is the a posteriori LLR less the bit's
+own prior. With every prior zero, each metric, LLR and decision equals that of
+the plain reference bit for bit, so the plain references also serve a replay
+with zero priors.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Computes
+     - Used for
+   * - ``prior_sigma``, ``j_function``
+     - the J function, ``1 - E[log2(1 + exp(-L))]`` for
+       ``L ~ N(sigma^2 / 2, sigma^2)``, as a trapezoid sum over 12 standard
+       deviations on each side, and by bisection the sigma of a target mutual
+       information, returned with the information achieved
+     - the prior strengths 0.3, 0.6 and 0.9 (``PRIOR_MI``)
+   * - ``gaussian_priors``
+     - consistent Gaussian priors ``(sigma^2 / 2)(1 - 2b) + sigma n`` with
+       ``n`` standard normal
+     - prior stimulus
+   * - ``prior_codes``, ``prior_values``, ``quantized_priors``
+     - port codes of float priors at an LLR scale, and the float LLR that a
+       code stands for
+     - prior packets, and the priors given to the references
+   * - ``code_probabilities``, ``quantized_mutual_information``
+     - the exact distribution of the codes of a Gaussian prior, and the
+       mutual information that is left after quantization
+     - the strength of the quantized priors
+   * - ``ml_maxlog_prior``
+     - exhaustive max-log ML with priors: a posteriori and extrinsic LLRs and
+       the best hypothesis
+     - 16-QAM accuracy
+   * - ``kbest_prior``
+     - the search of ``kbest`` ranked by total metric, each level adding its
+       squared residual and nvar times the penalty of its PAM value, with a
+       configurable K. A missing counter-hypothesis takes the best metric
+       plus 1,000, as in ``kbest``
+     - 64-QAM and 256-QAM accuracy at K=64
+   * - ``whitened_ml_prior``, ``whitened_kbest_prior``
+     - the two detectors above after whitening by the inverse of the lower
+       Cholesky factor of R, with unit noise variance
+     - IRC allocations
+   * - ``accuracy``, ``accuracy_failures``, ``design_aposteriori``
+     - extrinsic sign agreement with the reference, a posteriori bit errors
+       of the design and of the reference, their ratio, and the failures of
+       one point
+     - pass conditions
+
+A real level of the K-best search holds the in-phase or the quadrature part
+of one layer. The in-phase part carries the layer's even NR bits and the
+quadrature part its odd bits, so PAM bit ``t`` of a part is NR bit ``2t`` or
+``2t + 1``.
+
+A prior code ``c`` at LLR scale ``s`` stands for the float LLR
+``c / (4 s)``, the LLR that the output unit sends as code ``c`` at that scale.
+A float prior is coded as the output unit codes a detected LLR: ``L s`` is
+rounded half away from zero to the internal format with 7 fractional bits and
+limited to 4095 in magnitude, and the code is
+``clamp((x + 16) >>> 5, -127, 127)``. Because of the two roundings, the edge
+between codes ``c`` and ``c + 1`` lies at ``(c + 0.484375) / (4 s)``, so a
+code differs from the integer nearest to ``4 L s`` only where ``4 L s`` lies
+less than 1/64 below a half-integer, and then by one. Code -128 is never produced. Priors beyond
+``127 / (4 s)`` in magnitude saturate, which at the scale of 2.0 used by the
+soft-accuracy tests clips 1.6% of the priors of strength 0.9 and none of the
+weaker ones.
+
+.. list-table:: Prior strengths
+   :header-rows: 1
+
+   * - Target mutual information
+     - sigma
+     - Mean
+     - Priors of the wrong sign
+     - Mutual information of the codes at scale 0.75, 1.0 and 2.0
+   * - 0.3
+     - 1.4429
+     - 1.0409
+     - 23.5%
+     - 0.2989, 0.2994, 0.2998
+   * - 0.6
+     - 2.3689
+     - 2.8059
+     - 11.8%
+     - 0.5994, 0.5997, 0.5999
+   * - 0.9
+     - 3.8775
+     - 7.5176
+     - 2.6%
+     - 0.8999, 0.8999, 0.9000
+
+The J function at each sigma of the table is within 1e-11 of its target.
+Over 400,000 bits of the unit test's seed, the mutual information measured as
+the average of ``1 - log2(1 + exp(-(1 - 2b) L))`` is 0.3021, 0.6023 and
+0.9017, and from a 400-bin histogram 0.3027, 0.6028 and 0.9020. The test
+allows 0.004 and 0.01 respectively.
+
+The port carries extrinsic LLRs only, so the design's a posteriori LLR is
+taken as its extrinsic code plus the prior code that it was given
+(``design_aposteriori``). An extrinsic code clipped at 127 in magnitude can
+therefore give a wrong a posteriori sign against a prior of the other sign.
+The pass conditions are those of the soft-accuracy tests: at least 99% of the
+extrinsic signs equal to the reference's, a posteriori bit errors at most
+1.25 times the reference's, and at least 20 reference errors per point. A
+zero LLR counts as a miss and as an error, and the ratio is taken over at
+least one reference error.
+
+The references are checked by plain pytest in
+``dv/tests/unit/float_ref/test_prior_float_ref.py``, which runs in about 5 s
+on one core. All 24 of its tests pass, and so do the 22 tests of
+``test_float_ref.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Check
+   * - ``j_function_against_adaptive_quadrature``
+     - the J function against SciPy's adaptive quadrature, within 1e-9
+   * - ``mi_calibration_by_monte_carlo``
+     - the sigma of each strength, the mean and spread of the priors, and
+       the mutual information measured on 400,000 bits
+   * - ``quantized_mi_matches_codes``
+     - at scales 0.75 and 2.0, the code distribution and its mutual
+       information against the codes of 400,000 priors
+   * - ``prior_codes_round_like_output_unit``
+     - coded examples, every code returned by coding its own value at five
+       scales, and the coding error bounds
+   * - ``zero_priors_equal_float_references``
+     - with zero priors, ML, K-best at K=64 and both whitened detectors equal
+       the existing references exactly
+   * - ``ml_with_priors_matches_brute_force``
+     - ML with priors against a loop over every hypothesis that uses the
+       prior term ``(1 - 2b) L / 2``, at 2x2 and 4x4 QPSK and 2x2 16-QAM
+   * - ``kbest_with_every_hypothesis_equals_ml``
+     - K-best with K equal to the number of hypotheses against ML at the
+       three strengths, plain and whitened
+   * - ``extrinsic_is_aposteriori_minus_prior``
+     - for all four detectors, and in ML a bit's own prior changes its a
+       posteriori LLR by the same amount and its extrinsic LLR not at all
+   * - ``strong_priors_set_the_decisions``
+     - priors of mutual information 0.9999 at -5 dB decide every bit, where
+       the detector without priors misses more than 15% (ML at 16-QAM,
+       K-best at 64-QAM)
+   * - ``kbest_with_priors_near_ml``
+     - K-best at K=64 against ML at 4x4 16-QAM and 10 dB, priors of strength
+       0.3 and 0.9: at least 99.5% extrinsic sign agreement and a posteriori
+       errors within 5% plus 2
+   * - ``irc_priors_at_a_scale_other_than_one``
+     - at scale 0.75, whitening by ``R = nvar I`` leaves ML with priors
+       unchanged, and a prior code of 16 against a channel LLR of -2 gives an
+       extrinsic LLR of -2
+   * - ``accuracy_helpers``
+     - the figures and failures of constructed cases
+
+Priors lower the raw BER of the references by far, so the SNRs of the
+soft-accuracy tests do not serve the a priori acceptance. The study
+``cd dv && python3 -m model.prior_float_ref`` gives the a posteriori raw BER
+of the references on 4x4 Rayleigh channels with 1,000 vectors per point,
+seed ``STUDY_SEED`` and priors coded at scale 2.0.
+
+.. list-table:: A posteriori raw BER of the references, 1,000 vectors per point
+   :header-rows: 1
+
+   * - Modulation (reference), SNR
+     - No priors
+     - Strength 0.3
+     - Strength 0.6
+     - Strength 0.9
+   * - 16-QAM (ML), 3 dB
+     - 2.0e-01
+     - 1.0e-01
+     - 4.9e-02
+     - 9.9e-03
+   * - 16-QAM (ML), 6 dB
+     - 1.3e-01
+     - 6.0e-02
+     - 2.6e-02
+     - 4.6e-03
+   * - 16-QAM (ML), 9 dB
+     - 5.4e-02
+     - 2.4e-02
+     - 1.1e-02
+     - 2.1e-03
+   * - 16-QAM (ML), 12 dB
+     - 1.5e-02
+     - 4.6e-03
+     - 2.3e-03
+     - 5.6e-04
+   * - 16-QAM (ML), 15 dB
+     - 3.5e-03
+     - 1.2e-03
+     - 3.8e-04
+     - 0.0e+00
+   * - 64-QAM (K=64), 10 dB
+     - 1.7e-01
+     - 7.8e-02
+     - 3.3e-02
+     - 6.3e-03
+   * - 64-QAM (K=64), 13 dB
+     - 1.2e-01
+     - 4.5e-02
+     - 1.6e-02
+     - 2.3e-03
+   * - 64-QAM (K=64), 16 dB
+     - 5.1e-02
+     - 1.6e-02
+     - 4.4e-03
+     - 7.9e-04
+   * - 64-QAM (K=64), 19 dB
+     - 1.4e-02
+     - 4.9e-03
+     - 1.2e-03
+     - 2.9e-04
+   * - 64-QAM (K=64), 22 dB
+     - 3.2e-03
+     - 2.9e-04
+     - 2.1e-04
+     - 8.3e-05
+   * - 256-QAM (K=64), 16 dB
+     - 1.6e-01
+     - 6.9e-02
+     - 2.8e-02
+     - 5.6e-03
+   * - 256-QAM (K=64), 19 dB
+     - 1.1e-01
+     - 4.1e-02
+     - 1.4e-02
+     - 2.1e-03
+   * - 256-QAM (K=64), 22 dB
+     - 6.0e-02
+     - 1.9e-02
+     - 4.6e-03
+     - 1.0e-03
+   * - 256-QAM (K=64), 25 dB
+     - 2.0e-02
+     - 5.2e-03
+     - 1.3e-03
+     - 1.3e-04
+   * - 256-QAM (K=64), 28 dB
+     - 1.9e-03
+     - 3.8e-04
+     - 2.8e-04
+     - 3.1e-05
+
+At the highest SNR of each modulation in the soft-accuracy tests (15, 22 and
+28 dB), priors of strength 0.9 leave at most 2 errors in 1,000 vectors, so
+2,000 vectors give far fewer than the 20 reference errors that a point needs.
+The acceptance tests must therefore choose their SNRs per strength from this
+study, and they are not chosen yet.
+
 Results
 -------
 
