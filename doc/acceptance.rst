@@ -372,7 +372,7 @@ least one reference error.
 
 The references are checked by plain pytest in
 ``dv/tests/unit/float_ref/test_prior_float_ref.py``, which runs in about 5 s
-on one core. All 24 of its tests pass, and so do the 22 tests of
+on one core. All 26 of its tests pass, and so do the 22 tests of
 ``test_float_ref.py``.
 
 .. list-table::
@@ -411,6 +411,12 @@ on one core. All 24 of its tests pass, and so do the 22 tests of
      - K-best at K=64 against ML at 4x4 16-QAM and 10 dB, priors of strength
        0.3 and 0.9: at least 99.5% extrinsic sign agreement and a posteriori
        errors within 5% plus 2
+   * - ``kbest_64qam_with_priors_near_ml``
+     - the same at 2x2 64-QAM and 13 dB with priors of strength 0.6, where
+       K=64 does not hold every path
+   * - ``noise_variance_per_vector``
+     - ML and K-best with one noise variance per vector equal to separate
+       calls with a scalar variance
    * - ``irc_priors_at_a_scale_other_than_one``
      - at scale 0.75, whitening by ``R = nvar I`` leaves ML with priors
        unchanged, and a prior code of 16 against a channel LLR of -2 gives an

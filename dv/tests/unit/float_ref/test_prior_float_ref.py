@@ -18,6 +18,8 @@ SEED_STRONG_PRIORS = 5207
 SEED_KBEST_NEAR_ML = 5208
 SEED_IRC_SCALE = 5209
 SEED_CODE_ROUNDING = 5210
+SEED_NOISE_PER_VECTOR = 5211
+SEED_KBEST_64QAM = 5212
 
 MONTE_CARLO_BITS = 400_000
 MI_TOLERANCE = 0.004
@@ -286,6 +288,32 @@ def test_kbest_with_priors_near_ml():
         assert figures.sign_agreement > 0.995
         assert figures.design_errors <= 1.05 * figures.reference_errors + 2
         assert figures.reference_errors < ref.bit_errors(ref.ml_maxlog(h, y, nvar, 1)[0], bits)
+
+
+def test_kbest_64qam_with_priors_near_ml():
+    rng = np.random.default_rng(SEED_KBEST_64QAM)
+    nvar = 10 ** -1.3
+    h, y, bits = detection_case(rng, 300, 2, 2, nvar)
+    prior = prior_ref.gaussian_priors(rng, bits, prior_ref.prior_sigma(0.6)[0])
+    ml = prior_ref.ml_maxlog_prior(h, y, nvar, 2, prior)
+    kbest = prior_ref.kbest_prior(h, y, nvar, 2, prior, k=64)
+    figures = prior_ref.accuracy(kbest.extrinsic, kbest.aposteriori, ml.extrinsic, ml.aposteriori, bits)
+    assert figures.reference_errors > 0
+    assert figures.sign_agreement > 0.995
+    assert figures.design_errors <= 1.05 * figures.reference_errors + 2
+
+
+def test_noise_variance_per_vector():
+    rng = np.random.default_rng(SEED_NOISE_PER_VECTOR)
+    nvar = np.repeat([0.1, 0.4], 10)
+    h, y, bits = detection_case(rng, 20, 2, 1, 0.25)
+    prior = prior_ref.gaussian_priors(rng, bits, prior_ref.prior_sigma(0.6)[0])
+    for detect in (prior_ref.ml_maxlog_prior, prior_ref.kbest_prior):
+        together = detect(h, y, nvar, 1, prior)
+        for half in (slice(0, 10), slice(10, 20)):
+            alone = detect(h[half], y[half], nvar[half][0], 1, prior[half])
+            assert np.allclose(together.aposteriori[half], alone.aposteriori, rtol=1e-12, atol=1e-12)
+            assert np.array_equal(together.decisions[half], alone.decisions)
 
 
 def test_irc_priors_at_a_scale_other_than_one():
