@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: tools/gatesim.sh NETLIST|rtl OUT_DIR THREADS [reset] [replay] [replay-symbol] [short] [symbol]
+# usage: tools/gatesim.sh NETLIST|rtl OUT_DIR THREADS [reset] [replay] [replay-symbol] [replay-irc] [short] [symbol]
 set -u
 
 design=$1
@@ -8,7 +8,7 @@ threads=$3
 shift 3
 steps=("$@")
 if [ ${#steps[@]} -eq 0 ]; then
-  steps=(reset replay replay-symbol short symbol)
+  steps=(reset replay replay-symbol replay-irc short symbol)
 fi
 repo=$(cd "$(dirname "$0")/.." && pwd)
 stdcell=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/verilog/stdcell
@@ -156,6 +156,7 @@ for step in "${steps[@]}"; do
     reset) run_reset || status=1 ;;
     replay) run_replay replay one_prb_short_symbol || status=1 ;;
     replay-symbol) run_replay replay-symbol one_allocation_one_symbol || status=1 ;;
+    replay-irc) run_replay replay-irc two_prb_irc_short_symbol || status=1 ;;
     short) run_test one_prb_short_symbol "$sources" "$out_dir/cache" || status=1 ;;
     symbol) run_test one_allocation_one_symbol "$sources" "$out_dir/cache" || status=1 ;;
     *)

@@ -43,5 +43,5 @@ GATESIM_SYNTH_CMD = gatesyn tools/gatesim_synth.tcl '$(GATESIM_KEEP)' slv_top $(
 GATESIM_NETLIST ?= $(SYNTH_DIR)/slv_top.v
 GATESIM_DIR ?= $(BUILD)/gatesim
 GATESIM_THREADS ?= 2
-GATESIM_CMD = tools/gatesim.sh $(GATESIM_NETLIST) $(GATESIM_DIR)/netlist $(GATESIM_THREADS) reset replay replay-symbol
+GATESIM_CMD = tools/gatesim.sh $(GATESIM_NETLIST) $(GATESIM_DIR)/netlist $(GATESIM_THREADS) reset replay replay-symbol replay-irc
 GATESIM_RTL_CMD = tools/gatesim.sh rtl $(GATESIM_DIR)/rtl $(GATESIM_THREADS)
