@@ -4,6 +4,12 @@
 The mutated copy of rtl/ is made in the build folder from the row's old and new
 text, and eqy compares it with rtl/ through formal/mutants/mutant_<id>.eqy.
 Exits 0 only when eqy proves every partition, and there is at least one.
+
+A row may also have planted variants in formal/mutants/planted_<id>.csv. Each
+changes one line of both designs or of the mutated one alone, and must make the
+same configuration fail: eqy must find a difference (expect "differs"), or a
+check of the proof script must stop it (expect "check"). The row is proved only
+when every planted variant fails as listed.
 """
 
 import argparse
@@ -26,10 +32,14 @@ CONFIG_DIR = REPO / "formal" / "mutants"
 WALL_LIMIT_S = 1800
 
 
-def local_config(config, rtl_copy):
-    """Copy of the configuration with the gold paths in rtl/ and the gate paths in the copy."""
+PLANTED_FIELDS = ["name", "side", "file", "line", "old", "new", "expect"]
+CHECK_FAILED = re.compile(r"ERROR: Assertion failed: selection")
+
+
+def local_config(config, rtl_copy, gold=REPO / "rtl"):
+    """Copy of the configuration with the gold paths in gold and the gate paths in the copy."""
     text = config.read_text()
-    text = re.sub(r"(?<=[ I])rtl/", f"{REPO}/rtl/", text)
+    text = re.sub(r"(?<=[ I])rtl/", f"{gold}/", text)
     text = re.sub(r"(?<=[ I])mutant/", f"{rtl_copy}/", text)
     text = re.sub(r"(?<= )formal/", f"{REPO}/formal/", text)
     return text
@@ -67,6 +77,16 @@ def main():
         print("eqy is not on PATH", file=sys.stderr)
         return 1
 
+    planted_table = CONFIG_DIR / f"planted_{int(row['id'])}.csv"
+    planted = []
+    if planted_table.exists():
+        with open(planted_table) as handle:
+            planted = list(csv.DictReader(handle))
+        if not planted or list(planted[0].keys()) != PLANTED_FIELDS:
+            print(f"{planted_table} has no variants or not the columns {','.join(PLANTED_FIELDS)}",
+                  file=sys.stderr)
+            return 1
+
     work = Path(args.build).resolve() / f"equiv_{int(row['id']):03d}"
     shutil.rmtree(work, ignore_errors=True)
     rtl_copy = work / "rtl"
@@ -74,14 +94,53 @@ def main():
     if not apply(row, rtl_copy):
         print(f"row {row['id']}: line {row['line']} of {row['file']} no longer matches", file=sys.stderr)
         return 1
+    verdict, proved, elapsed, log = run_eqy(config, work, rtl_copy, REPO / "rtl", args)
+    print(f"mutant {row['id']} {row['file']}:{row['line']} {verdict} "
+          f"({proved} partitions proved, {elapsed:.0f} s, log {log})")
+    failed = verdict != "PASS"
+
+    # each planted variant must make the proof fail in the way listed
+    for variant in planted:
+        place = work / f"planted_{variant['name']}"
+        gold_copy = place / "gold"
+        gate_copy = place / "gate"
+        shutil.copytree(REPO / "rtl", gold_copy)
+        shutil.copytree(REPO / "rtl", gate_copy)
+        applied = apply(row, gate_copy)
+        if variant["side"] == "both":
+            applied = applied and apply(variant, gold_copy)
+        elif variant["side"] != "gate":
+            applied = False
+        applied = applied and apply(variant, gate_copy)
+        if not applied or variant["expect"] not in ("differs", "check"):
+            print(f"planted {variant['name']}: {variant['file']}:{variant['line']} does not apply "
+                  f"(side {variant['side']}, expect {variant['expect']})", file=sys.stderr)
+            failed = True
+            continue
+        verdict, _, elapsed, log = run_eqy(config, place, gate_copy, gold_copy, args)
+        text = log.read_text()
+        if variant["expect"] == "differs":
+            as_listed = verdict == "FAIL"
+        else:
+            as_listed = verdict == "ERROR" and CHECK_FAILED.search(text) is not None
+        print(f"planted {variant['name']} {variant['file']}:{variant['line']} {verdict} "
+              f"(expected {variant['expect']}, {'as listed' if as_listed else 'NOT AS LISTED'}, "
+              f"{elapsed:.0f} s, log {log})")
+        failed = failed or not as_listed
+    return 1 if failed else 0
+
+
+def run_eqy(config, work, gate_copy, gold_copy, args):
+    """Run eqy on one pair of copies; the verdict is PASS, FAIL, TIMEOUT or ERROR."""
     local = work / config.name
-    local.write_text(local_config(config, rtl_copy))
+    local.write_text(local_config(config, gate_copy, gold_copy))
 
     # eqy runs make and sby below it, so the whole group is stopped on a time-out
     started = time.monotonic()
-    with open(work / "eqy.log", "w") as log:
+    log = work / "eqy.log"
+    with open(log, "w") as handle:
         process = subprocess.Popen(["eqy", "-f", "-j", str(args.jobs), "-d", "eqy", local.name],
-                                   cwd=work, stdout=log, stderr=subprocess.STDOUT,
+                                   cwd=work, stdout=handle, stderr=subprocess.STDOUT,
                                    start_new_session=True)
         try:
             returncode = process.wait(args.timeout)
@@ -90,7 +149,7 @@ def main():
             returncode = None
     elapsed = time.monotonic() - started
 
-    output = (work / "eqy.log").read_text()
+    output = log.read_text()
     proved = len(re.findall(r"^.*Successfully proved equivalence of partition", output, re.M))
     if returncode is None:
         verdict = "TIMEOUT"
@@ -100,9 +159,7 @@ def main():
         verdict = "FAIL"
     else:
         verdict = "ERROR"
-    print(f"mutant {row['id']} {row['file']}:{row['line']} {verdict} "
-          f"({proved} partitions proved, {elapsed:.0f} s, log {work / 'eqy.log'})")
-    return 0 if verdict == "PASS" else 1
+    return verdict, proved, elapsed, log
 
 
 if __name__ == "__main__":
