@@ -14,7 +14,7 @@ module slv_irc_chol_harness (
     chol_wexp,
     chol_floor,
     seen_k,
-    seen_y
+    seen_pivot
 );
 
   // the shared parameter files are larger than this harness needs
@@ -24,7 +24,7 @@ module slv_irc_chol_harness (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam K_W = 6;
-  localparam Y_W = 19;
+  localparam ACC_W = 44;
 
   input wire clk;
   input wire rst_n;
@@ -39,7 +39,7 @@ module slv_irc_chol_harness (
   output wire [SLV_WEXP_W-1:0] chol_wexp;
   output wire chol_floor;
   output wire [K_W+1:0] seen_k;
-  output wire [Y_W+2:0] seen_y;
+  output wire [ACC_W:0] seen_pivot;
 
   wire start_rst_n;
 
@@ -64,16 +64,14 @@ module slv_irc_chol_harness (
       .chol_floor     (chol_floor)
   );
 
-  // reciprocal square root results as the unit stores them, each with its write flag,
-  // and the floor flag, which is registered from the k write
+  // the k write and the pivot read, each with the flag of the read, and the floor flag
+  // in every cycle
   wire probe_k_write;
   wire probe_floor;
   wire [K_W-1:0] probe_k;
-  wire probe_y_write;
-  wire [1:0] probe_y_row;
-  wire [Y_W-1:0] probe_y;
+  wire [ACC_W-1:0] probe_pivot;
 
-  assign seen_k = probe_k_write ? {1'b1, probe_floor, probe_k} : {(K_W + 2) {1'b0}};
-  assign seen_y = probe_y_write ? {1'b1, probe_y_row, probe_y} : {(Y_W + 3) {1'b0}};
+  assign seen_k = {probe_floor, probe_k_write ? {1'b1, probe_k} : {(K_W + 1) {1'b0}}};
+  assign seen_pivot = probe_k_write ? {1'b1, probe_pivot} : {(ACC_W + 1) {1'b0}};
 
 endmodule
