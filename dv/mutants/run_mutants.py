@@ -5,7 +5,9 @@ is not a kill. A row whose note starts with "proved equivalent:" goes first to
 formal/mutants/prove_equivalent.py. It counts as equivalent only when that proof
 passes in the same run, and is otherwise simulated like any other row. Exits
 non-zero when a mutant survives that is neither waived nor proved, when more
-than two are waived, or when a row no longer matches its line.
+than two are waived, or when a row no longer matches its line. With --only,
+the rows named run whatever their unit, so that new rows can be run before
+their unit is active. The time of every row and of the whole run is printed.
 """
 
 import argparse
@@ -15,6 +17,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -66,6 +69,12 @@ def start_order(rows):
 
 
 def run_one(row, build):
+    started = time.monotonic()
+    row, status, detail = run_row(row, build)
+    return row, status, detail, time.monotonic() - started
+
+
+def run_row(row, build):
     # a proved row is not simulated, because no test can kill it
     proof = ""
     if row["note"].startswith("proved equivalent:"):
@@ -113,12 +122,21 @@ def main():
     parser.add_argument("--active", default=str(REPO / "dv/mutants/active_units.txt"))
     parser.add_argument("--build", required=True)
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--only", help="comma-separated row ids, run whatever their unit")
     args = parser.parse_args()
 
     with open(args.table) as handle:
         rows = list(csv.DictReader(handle))
-    units = active_units(Path(args.active))
-    selected = [r for r in rows if r["unit"] in units]
+    if args.only:
+        wanted = [name.strip() for name in args.only.split(",") if name.strip()]
+        missing = [name for name in wanted if name not in {r["id"] for r in rows}]
+        if missing:
+            print(f"no rows {', '.join(missing)} in {args.table}", file=sys.stderr)
+            return 1
+        selected = [r for r in rows if r["id"] in wanted]
+    else:
+        units = active_units(Path(args.active))
+        selected = [r for r in rows if r["unit"] in units]
     if not selected:
         print("no mutant rows for the active units", file=sys.stderr)
         return 1
@@ -127,14 +145,16 @@ def main():
 
     # one row per core, each build with two compile jobs, so that the simulations,
     # which run on one core, fill the cores between builds
+    started = time.monotonic()
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         results = list(pool.map(lambda r: run_one(r, build), start_order(selected)))
+    wall = time.monotonic() - started
     results.sort(key=lambda result: selected.index(result[0]))
 
     failures = 0
     waived = 0
     proved = []
-    for row, status, detail in results:
+    for row, status, detail, elapsed in results:
         is_waived = row["note"].startswith("waived:")
         if status == "killed":
             verdict = "ok"
@@ -147,15 +167,17 @@ def main():
         else:
             verdict = "FAIL"
             failures += 1
-        print(f"mutant {row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']} {status:<9} {verdict} {detail}")
+        print(f"mutant {row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']} {status:<9} {verdict} "
+              f"{elapsed:.0f} s {detail}")
     if waived > MAX_WAIVED:
         print(f"more than {MAX_WAIVED} waived survivors", file=sys.stderr)
         failures += 1
-    killed = sum(1 for _, status, _ in results if status == "killed")
+    killed = sum(1 for _, status, _, _ in results if status == "killed")
     summary = f"mutants: {killed} killed, {len(results) - killed} not killed, {waived} waived"
     if proved:
         summary += f", {len(proved)} proved equivalent (rows {', '.join(proved)})"
     print(summary)
+    print(f"{len(results)} rows in {wall:.0f} s on {max(1, args.jobs)} jobs")
     return 1 if failures else 0
 
 
