@@ -860,22 +860,99 @@ Row 51 raises the output valid flag in the first cycle after reset, when the
 bench expects none. Row 52 leaves the bank that the commit makes active
 without valid entries, so the whitened tiles of the slot are erased.
 
-Row 48 survived. Its flag writes only ``chol_diag_q``, and a start loads
-every entry of ``chol_diag_q`` before the first pivot is read, so the faulty
-reset value changes a pivot that is never used. ``mutant_48.eqy`` and the
-harness ``slv_irc_mutant_harness.v`` set up a proof in the way of rows 41
-and 44. The harness compares the writes of ``chol_k_q`` and ``chol_y_q``
-only with their write enables. Its probes are left undriven and are
-connected to the unit's nets by the proof script after flattening. The cut
-nets are the complex unit's stage 2 fields and diagonal term,
-``chol_load_value_q``, ``chol_place_q``, ``chol_floor_q`` and the schedule
-outputs. The script checks that none of them lies in the fan-out of the flag
-and that the flag reaches the unit's outputs only through those writes and
-the floor flag. The k write, which carries the floor flag, is proved in about 20 s,
-and the proof fails as it should with the diagonal check removed from the
-flag's next state. The y write passes through the two multipliers of the
-reciprocal square root, and its partition did not finish within its 600 s
-limit. The row's note does not claim a proof, so the row stays open.
+Row 48 survived its test and is proved equivalent with eqy through
+``mutant_48.eqy`` and the harness ``slv_irc_mutant_harness.v``. The faulty
+reset value sets the flag of the diagonal update while reset is asserted and
+until the first edge after it, so it can only subtract a stale term from one
+entry of ``chol_diag_q`` at those edges. A start loads every entry of
+``chol_diag_q`` in its first load cycle, at the second edge after reset at the
+earliest, and the reciprocal square root takes a pivot only after the load.
+The proof therefore compares the pivot reads and not the stored results, whose
+y write passes through the two multipliers of the reciprocal square root and
+did not finish within 600 s in an earlier attempt.
+
+The harness compares three values of the two designs: the pivot read
+(``rsqrt_in_pivot``) while the read flag ``chol_rs_valid_s0`` is set, the k
+write with the same flag, and the floor flag ``chol_rs_floored`` in every
+cycle. Its probes are left undriven and are connected to the unit's nets by
+the proof script after flattening. The cut nets are the complex unit's stage
+2 fields and diagonal term, ``chol_load_value_q``, ``chol_place_q``,
+``chol_floor_q`` and the schedule outputs, and each becomes a free input
+shared by the two designs. Before the proof, the script checks by structure
+that the comparison covers every path of the flag:
+
+* With the k value, the floor flag and the first stage of y
+  (``rsqrt_x_s1``) cut, the flag reaches no stored result, no cut net and no
+  output.
+* The k value reaches only ``chol_k_q`` and the first stage of y, and the
+  floor flag only its register.
+* The first stage of y is loaded from the pivot and ``chol_floor_q`` alone,
+  and its flag ``rsqrt_valid_s1`` directly from the read flag.
+* Each later stage of y is a register without reset or enable that is loaded
+  only from the stage before it and feeds only the next one. The y write
+  takes only the last stage, ``rsqrt_valid_s5`` and ``rsqrt_row_s5``, and the
+  flags from ``rsqrt_valid_s1`` to ``rsqrt_valid_s5`` form a chain of
+  registers reset to 0, each loaded directly from the one before.
+
+Together these give equivalence for the same power-up state. The two designs
+differ only in the flag, in ``chol_diag_q`` and in stage values that carry no
+set flag. A y write carries a function of the pivot read five cycles earlier,
+when the read flag was set, so the y writes agree when the compared pivot
+reads agree, and the rest of the unit reads the flag only through the stored
+results and the floor flag. The proof itself starts every register without a
+reset at an independent value in each design. The write enables of
+``chol_k_q`` and ``chol_y_q`` are taken from the RTL, because the script
+checks which registers and nets feed each write but not the function of its
+enable.
+
+``formal/mutants/planted_48.csv`` lists five planted variants, and
+``prove_equivalent.py`` runs every one after the proof. A variant changes one
+line of both designs or of the mutated one alone, and the row counts as proved
+only when each variant makes the proof fail in the way listed. The times are
+from a run with two jobs on the 8-core machine at a load of about 17.
+
+.. list-table:: Proof of row 48 and its planted variants
+   :header-rows: 1
+
+   * - Run
+     - Change
+     - Designs
+     - Result
+     - Time (s)
+   * - proof
+     - none
+     - mutated only
+     - proved, three partitions
+     - 36
+   * - ``diagonal_not_placed``
+     - the load skips entry 0 of ``chol_diag_q``
+     - both
+     - difference found
+     - 14
+   * - ``flag_held``
+     - the flag holds itself, so the faulty reset value stays set
+     - mutated only
+     - difference found
+     - 32
+   * - ``floor_reads_flag``
+     - the floor flag register also takes the flag
+     - mutated only
+     - stopped by the fan-out check
+     - 2
+   * - ``seed_held``
+     - the third stage of the seed holds its value without the valid flag
+     - both
+     - stopped by the pipeline check
+     - 2
+   * - ``valid_inverted``
+     - the third valid flag takes the inverse of the second
+     - both
+     - stopped by the valid chain check
+     - 3
+
+The first variant also fails for designs that differ in nothing but the
+power-up contents of the unloaded entry, so ``flag_held`` is the one that
+shows a difference caused by the flag itself.
 
 Row 53 swaps the roles of the two banks from reset on. Every write, clear
 and swap then follows the other bank, so the store differs from the design
@@ -886,9 +963,8 @@ check erases. No test catches the row, and eqy matches registers and macros
 by name, so a proof of this row would have to map each bank onto the other.
 The row stays open.
 
-Rows 48 and 53 are neither killed nor proved, and the table has no waiver
-left, so neither ``irc`` nor ``irc_whiten`` is listed in
-``active_units.txt``.
+Row 53 is neither killed nor proved, and the table has no waiver left, so
+neither ``irc`` nor ``irc_whiten`` is listed in ``active_units.txt``.
 
 Row 50 is proved with eqy through ``mutant_50.eqy``. The changed line lies in
 combinational logic that reaches ``wh_out_y`` alone, through no register,
