@@ -4,7 +4,8 @@ Lines are drawn with shuf from the units named on the command line, half from
 control logic and half from the datapath, and each line gets the first fault of
 the operator list that applies to it. Rows already in the table are kept.
 With --line-pattern, only lines whose text matches it are drawn, so a later draw
-can add rows for one function that is spread over several units.
+can add rows for one function that is spread over several units. New ids start
+past every id in the table and in retired_ids.txt, the ids of rows that left.
 """
 
 import argparse
@@ -41,6 +42,7 @@ CONTROL_WORDS = re.compile(
 )
 SKIP_STARTS = ("localparam", "parameter", "input", "output", "`", "module", "wire", "reg", "genvar", "integer", "for")
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "note"]
+RETIRED = REPO / "dv" / "mutants" / "retired_ids.txt"
 
 
 def split_target(code):
@@ -115,7 +117,8 @@ def main():
         with table.open() as handle:
             rows = list(csv.DictReader(handle))
     taken = {(r["file"], r["line"]) for r in rows}
-    next_id = max([int(r["id"]) for r in rows] or [0]) + 1
+    retired = [int(line.split("#")[0]) for line in RETIRED.read_text().splitlines() if line.split("#")[0].strip()]
+    next_id = max([int(r["id"]) for r in rows] + retired + [0]) + 1
 
     for unit_index, spec in enumerate(args.unit):
         unit, test, files = spec.split("=", 2)
