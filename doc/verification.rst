@@ -954,18 +954,6 @@ The first variant also fails for designs that differ in nothing but the
 power-up contents of the unloaded entry, so ``flag_held`` is the one that
 shows a difference caused by the flag itself.
 
-Row 53 swaps the roles of the two banks from reset on. Every write, clear
-and swap then follows the other bank, so the store differs from the design
-only when a read returns an entry whose valid bit is clear, and then only by
-the power-up contents of the macro that is read. The ingest takes the
-exponent of such an entry only into the descriptor of a tile that the tile
-check erases. No test catches the row, and eqy matches registers and macros
-by name, so a proof of this row would have to map each bank onto the other.
-The row stays open.
-
-Row 53 is neither killed nor proved, and the table has no waiver left, so
-neither ``irc`` nor ``irc_whiten`` is listed in ``active_units.txt``.
-
 Row 50 is proved with eqy through ``mutant_50.eqy``. The changed line lies in
 combinational logic that reaches ``wh_out_y`` alone, through no register,
 which the script checks. The proof turns every register into an input and an
@@ -973,6 +961,101 @@ output (``expose -evert-dff``) and compares ``wh_out_y`` for every state and
 input, because a change in combinational logic is equivalent when the next
 state and the outputs agree for every state. It takes 8 s and fails as it
 should with the bound lowered to ``SAMPLE_MAX - 1``.
+
+Row 53 set the whitening store's own bank register to 1 at reset, so the
+store's writes, clears and swaps followed the other bank from reset on. No
+test caught it, and it was neither killed nor proved. The whitening store now
+takes its bank roles from the channel store's bank state (``ws_act_bank`` and
+``ws_wr_bank``) and has no bank register of its own. The line of row 53 is
+gone, and the line of row 52 now compares the bank index with
+``ws_act_bank`` instead of the removed register, so its text is gone as well.
+Both rows left the table. ``dv/mutants/retired_ids.txt`` lists their ids
+with those of rows 10, 16, 17, 18 and 26, and the draw gives no listed id
+again. The same change moved the lines of rows 11 and 47 in the channel store
+and of row 49 in the covariance unit, and each row now names its new line
+with unchanged text.
+
+A sixth draw (seed name ``mutant_draw_irc_bank``) restored the two rows, in
+one call of ``draw_mutants.py`` with one row per group of sources. It gave
+one row of control logic and one of the datapath, so the table again holds 48
+rows, 25 of control logic and 23 of the datapath. The table was committed
+before the rows were run.
+
+.. list-table:: Draw ``mutant_draw_irc_bank``
+   :header-rows: 1
+
+   * - Sources in ``rtl/front/``
+     - Unit
+     - Test in ``dv/tests/``
+     - Row
+   * - ``slv_irc.v``, ``slv_irc_chol.v``, ``slv_irc_rsqrt.v``,
+       ``slv_irc_wcol.v``
+     - ``irc``
+     - ``unit/irc/test_irc.py``
+     - 54
+   * - ``slv_irc_store.v``
+     - ``irc_whiten``
+     - ``top/test_top_irc.py``
+     - 55
+
+Every row of ``irc`` and ``irc_whiten`` was then run with
+``run_mutants.py --only 48,49,50,51,54,55`` on three jobs, while other jobs
+kept the 8-core machine at a load of about 15. The run took 133 s, and the
+six rows took 242 s between them. Rows 11 and 47, whose lines had moved, were
+run the same way on two jobs and were both killed, by ``retag_and_swap_clear``
+and ``idle_bus_values_ignored``, in 18 s.
+
+.. list-table:: Run of the rows of interference rejection
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Fault
+     - Result
+     - Time (s)
+   * - 48
+     - ``slv_irc_chol.v:521``
+     - ``chol_cu_dvalid_s3`` reset to 1
+     - proved equivalent, with its five planted variants
+     - 73
+   * - 49
+     - ``slv_irc.v:265``
+     - a PRB's bad flag kept only while every later tile beat is wrong as
+       well
+     - killed by ``misplaced_covariance``
+     - 22
+   * - 50
+     - ``slv_irc_whiten.v:162``
+     - the real part saturated from ``SAMPLE_MAX`` upward instead of above it
+     - proved equivalent
+     - 10
+   * - 51
+     - ``slv_irc_whiten.v:50``
+     - ``wh_valid_a`` reset to 1
+     - killed by ``whiten_random``
+     - 5
+   * - 54
+     - ``slv_irc.v:296``
+     - the PRB overrun flag set at every PRB step but the last
+     - killed by ``plain_packets_pass``
+     - 21
+   * - 55
+     - ``slv_irc_store.v:66``
+     - valid bits written and cleared in the active bank instead of the write
+       bank
+     - killed by ``irc_packet_ahead_and_late``
+     - 111
+
+Row 54 is caught by the assertion ``a_clear_range`` of ``slv_irc_chk.sv``
+and row 55 by ``a_valid_rise`` of ``slv_irc_store_chk.sv``. Every row of
+``irc`` and ``irc_whiten`` is now killed or proved, so both units are listed
+in ``active_units.txt`` and their rows run in ``make mutants``. Of the 48
+rows, 4 are proved equivalent (41, 44, 48 and 50), 2 are waived (19 and 35)
+and 42 are killed in their last runs. After the merge of the shared bank
+state, only the rows named above were run. Row 55 is the only row with a top-level test, and its build is
+most of its time. On 8 jobs the six rows add about 30 s of wall time to
+``make mutants`` if they fill free cores, and up to 111 s if row 55 starts
+last. Neither figure was measured in a whole run of ``make mutants``.
 
 Formal proofs
 -------------
