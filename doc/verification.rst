@@ -884,6 +884,10 @@ that the comparison covers every path of the flag:
 * With the k value, the floor flag and the first stage of y
   (``rsqrt_x_s1``) cut, the flag reaches no stored result, no cut net and no
   output.
+* The k write and the y write are the only writes of ``chol_k_q`` and
+  ``chol_y_q``, and their enables are exactly ``chol_rs_valid_s0`` and
+  ``rsqrt_valid_s5``. The script checks this on a copy of the design whose
+  enables are reduced to gates, and then drops the copy.
 * The k value reaches only ``chol_k_q`` and the first stage of y, and the
   floor flag only its register.
 * The first stage of y is loaded from the pivot and ``chol_floor_q`` alone,
@@ -900,16 +904,13 @@ set flag. A y write carries a function of the pivot read five cycles earlier,
 when the read flag was set, so the y writes agree when the compared pivot
 reads agree, and the rest of the unit reads the flag only through the stored
 results and the floor flag. The proof itself starts every register without a
-reset at an independent value in each design. The write enables of
-``chol_k_q`` and ``chol_y_q`` are taken from the RTL, because the script
-checks which registers and nets feed each write but not the function of its
-enable.
+reset at an independent value in each design.
 
-``formal/mutants/planted_48.csv`` lists five planted variants, and
+``formal/mutants/planted_48.csv`` lists six planted variants, and
 ``prove_equivalent.py`` runs every one after the proof. A variant changes one
 line of both designs or of the mutated one alone, and the row counts as proved
 only when each variant makes the proof fail in the way listed. The times are
-from a run with two jobs on the 8-core machine at a load of about 17.
+from a run with two jobs on the 8-core machine at a load of about 15.
 
 .. list-table:: Proof of row 48 and its planted variants
    :header-rows: 1
@@ -920,20 +921,20 @@ from a run with two jobs on the 8-core machine at a load of about 17.
      - Result
      - Time (s)
    * - proof
-     - none
+     - the row's fault alone
      - mutated only
      - proved, three partitions
-     - 36
+     - 31
    * - ``diagonal_not_placed``
      - the load skips entry 0 of ``chol_diag_q``
      - both
      - difference found
-     - 14
+     - 11
    * - ``flag_held``
      - the flag holds itself, so the faulty reset value stays set
      - mutated only
      - difference found
-     - 32
+     - 22
    * - ``floor_reads_flag``
      - the floor flag register also takes the flag
      - mutated only
@@ -948,7 +949,12 @@ from a run with two jobs on the 8-core machine at a load of about 17.
      - the third valid flag takes the inverse of the second
      - both
      - stopped by the valid chain check
-     - 3
+     - 2
+   * - ``k_written_while_running``
+     - the k write enabled by ``chol_run`` instead of the read flag
+     - both
+     - stopped by the write enable check
+     - 1
 
 The first variant also fails for designs that differ in nothing but the
 power-up contents of the unloaded entry, so ``flag_held`` is the one that
@@ -1016,7 +1022,7 @@ and ``idle_bus_values_ignored``, in 18 s.
    * - 48
      - ``slv_irc_chol.v:521``
      - ``chol_cu_dvalid_s3`` reset to 1
-     - proved equivalent, with its five planted variants
+     - proved equivalent, with its planted variants
      - 73
    * - 49
      - ``slv_irc.v:265``

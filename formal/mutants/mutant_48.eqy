@@ -15,6 +15,25 @@ connect -set probe_k_write u_chol.chol_rs_valid_s0
 connect -set probe_k u_chol.chol_rs_k_s0
 connect -nounset -set probe_floor u_chol.chol_rs_floored
 connect -set probe_pivot u_chol.u_rsqrt.rsqrt_in_pivot
+
+# The k and y writes are the only writes of their arrays, and each is enabled exactly
+# by its flag. The enables are reduced to gates on a copy, which is then dropped.
+design -save unmapped
+opt_clean
+select -set kport t:$memwr* r:MEMID=*chol_k_q %i
+select -set yport t:$memwr* r:MEMID=*chol_y_q %i
+select -assert-count 1 @kport
+select -assert-count 1 @yport
+select -assert-count 2 @kport @yport %u %x:+[EN] %ci1 t:$mux %i
+simplemap @kport @yport %u %x:+[EN] %ci1 t:$mux %i
+opt_expr -mux_bool
+opt_clean
+select -assert-any @kport %x:+[EN] w:* %i
+select -assert-none @kport %x:+[EN] w:* %i w:probe_k_write w:u_chol.chol_rs_valid_s0 w:u_chol.u_rsqrt.rsqrt_in_valid %u %u %d
+select -assert-any @yport %x:+[EN] w:* %i
+select -assert-none @yport %x:+[EN] w:* %i w:u_chol.u_rsqrt.rsqrt_valid_s5 w:u_chol.chol_rs_valid_s5 w:u_chol.u_rsqrt.rsqrt_valid %u %u %d
+design -load unmapped
+
 memory
 opt_clean
 
