@@ -1007,7 +1007,11 @@ before the rows were run.
 Every row of ``irc`` and ``irc_whiten`` was then run with
 ``run_mutants.py --only 48,49,50,51,54,55`` on three jobs, while other jobs
 kept the 8-core machine at a load of about 15. The run took 133 s, and the
-six rows took 242 s between them. Rows 11 and 47, whose lines had moved, were
+six rows took 242 s between them, as listed below. After the last planted
+variant of row 48 was added, the six rows were run again through an
+active-units file that lists only the two units, the path that ``make
+mutants`` takes, with the compiler cache filled. That run passed in 105 s,
+with 81 s for row 48, 86 s for row 55 and 216 s for the six rows. Rows 11 and 47, whose lines had moved, were
 run the same way on two jobs and were both killed, by ``retag_and_swap_clear``
 and ``idle_bus_values_ignored``, in 18 s.
 
