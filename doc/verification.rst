@@ -860,35 +860,105 @@ Row 51 raises the output valid flag in the first cycle after reset, when the
 bench expects none. Row 52 leaves the bank that the commit makes active
 without valid entries, so the whitened tiles of the slot are erased.
 
-Row 48 survived. Its flag writes only ``chol_diag_q``, and a start loads
-every entry of ``chol_diag_q`` before the first pivot is read, so the faulty
-reset value changes a pivot that is never used. ``mutant_48.eqy`` and the
-harness ``slv_irc_mutant_harness.v`` set up a proof in the way of rows 41
-and 44. The harness compares the writes of ``chol_k_q`` and ``chol_y_q``
-only with their write enables. Its probes are left undriven and are
-connected to the unit's nets by the proof script after flattening. The cut
-nets are the complex unit's stage 2 fields and diagonal term,
-``chol_load_value_q``, ``chol_place_q``, ``chol_floor_q`` and the schedule
-outputs. The script checks that none of them lies in the fan-out of the flag
-and that the flag reaches the unit's outputs only through those writes and
-the floor flag. The k write, which carries the floor flag, is proved in about 20 s,
-and the proof fails as it should with the diagonal check removed from the
-flag's next state. The y write passes through the two multipliers of the
-reciprocal square root, and its partition did not finish within its 600 s
-limit. The row's note does not claim a proof, so the row stays open.
+Row 48 survived its test and is proved equivalent with eqy through
+``mutant_48.eqy`` and the harness ``slv_irc_mutant_harness.v``. The faulty
+reset value sets the flag of the diagonal update while reset is asserted and
+until the first edge after it, so it can only subtract a stale term from one
+entry of ``chol_diag_q`` at those edges. A start loads every entry of
+``chol_diag_q`` in its first load cycle, at the second edge after reset at the
+earliest, and the reciprocal square root takes a pivot only after the load.
+The proof therefore compares the pivot reads and not the stored results, whose
+y write passes through the two multipliers of the reciprocal square root and
+did not finish within 600 s in an earlier attempt.
 
-Row 53 swaps the roles of the two banks from reset on. Every write, clear
-and swap then follows the other bank, so the store differs from the design
-only when a read returns an entry whose valid bit is clear, and then only by
-the power-up contents of the macro that is read. The ingest takes the
-exponent of such an entry only into the descriptor of a tile that the tile
-check erases. No test catches the row, and eqy matches registers and macros
-by name, so a proof of this row would have to map each bank onto the other.
-The row stays open.
+The harness compares three values of the two designs: the pivot read
+(``rsqrt_in_pivot``) while the read flag ``chol_rs_valid_s0`` is set, the k
+write with the same flag, and the floor flag ``chol_rs_floored`` in every
+cycle. Its probes are left undriven and are connected to the unit's nets by
+the proof script after flattening. The cut nets are the complex unit's stage
+2 fields and diagonal term, ``chol_load_value_q``, ``chol_place_q``,
+``chol_floor_q`` and the schedule outputs, and each becomes a free input
+shared by the two designs. Before the proof, the script checks by structure
+that the comparison covers every path of the flag:
 
-Rows 48 and 53 are neither killed nor proved, and the table has no waiver
-left, so neither ``irc`` nor ``irc_whiten`` is listed in
-``active_units.txt``.
+* With the k value, the floor flag and the first stage of y
+  (``rsqrt_x_s1``) cut, the flag reaches no stored result, no cut net and no
+  output.
+* The k write and the y write are the only writes of ``chol_k_q`` and
+  ``chol_y_q``, and their enables are exactly ``chol_rs_valid_s0`` and
+  ``rsqrt_valid_s5``. The script checks this on a copy of the design whose
+  enables are reduced to gates, and then drops the copy.
+* The k value reaches only ``chol_k_q`` and the first stage of y, and the
+  floor flag only its register.
+* The first stage of y is loaded from the pivot and ``chol_floor_q`` alone,
+  and its flag ``rsqrt_valid_s1`` directly from the read flag.
+* Each later stage of y is a register without reset or enable that is loaded
+  only from the stage before it and feeds only the next one. The y write
+  takes only the last stage, ``rsqrt_valid_s5`` and ``rsqrt_row_s5``, and the
+  flags from ``rsqrt_valid_s1`` to ``rsqrt_valid_s5`` form a chain of
+  registers reset to 0, each loaded directly from the one before.
+
+Together these give equivalence for the same power-up state. The two designs
+differ only in the flag, in ``chol_diag_q`` and in stage values that carry no
+set flag. A y write carries a function of the pivot read five cycles earlier,
+when the read flag was set, so the y writes agree when the compared pivot
+reads agree, and the rest of the unit reads the flag only through the stored
+results and the floor flag. The proof itself starts every register without a
+reset at an independent value in each design.
+
+``formal/mutants/planted_48.csv`` lists six planted variants, and
+``prove_equivalent.py`` runs every one after the proof. A variant changes one
+line of both designs or of the mutated one alone, and the row counts as proved
+only when each variant makes the proof fail in the way listed. The times are
+from a run with two jobs on the 8-core machine at a load of about 15.
+
+.. list-table:: Proof of row 48 and its planted variants
+   :header-rows: 1
+
+   * - Run
+     - Change
+     - Designs
+     - Result
+     - Time (s)
+   * - proof
+     - the row's fault alone
+     - mutated only
+     - proved, three partitions
+     - 31
+   * - ``diagonal_not_placed``
+     - the load skips entry 0 of ``chol_diag_q``
+     - both
+     - difference found
+     - 11
+   * - ``flag_held``
+     - the flag holds itself, so the faulty reset value stays set
+     - mutated only
+     - difference found
+     - 22
+   * - ``floor_reads_flag``
+     - the floor flag register also takes the flag
+     - mutated only
+     - stopped by the fan-out check
+     - 2
+   * - ``seed_held``
+     - the third stage of the seed holds its value without the valid flag
+     - both
+     - stopped by the pipeline check
+     - 2
+   * - ``valid_inverted``
+     - the third valid flag takes the inverse of the second
+     - both
+     - stopped by the valid chain check
+     - 2
+   * - ``k_written_while_running``
+     - the k write enabled by ``chol_run`` instead of the read flag
+     - both
+     - stopped by the write enable check
+     - 1
+
+The first variant also fails for designs that differ in nothing but the
+power-up contents of the unloaded entry, so ``flag_held`` is the one that
+shows a difference caused by the flag itself.
 
 Row 50 is proved with eqy through ``mutant_50.eqy``. The changed line lies in
 combinational logic that reaches ``wh_out_y`` alone, through no register,
@@ -897,6 +967,105 @@ output (``expose -evert-dff``) and compares ``wh_out_y`` for every state and
 input, because a change in combinational logic is equivalent when the next
 state and the outputs agree for every state. It takes 8 s and fails as it
 should with the bound lowered to ``SAMPLE_MAX - 1``.
+
+Row 53 set the whitening store's own bank register to 1 at reset, so the
+store's writes, clears and swaps followed the other bank from reset on. No
+test caught it, and it was neither killed nor proved. The whitening store now
+takes its bank roles from the channel store's bank state (``ws_act_bank`` and
+``ws_wr_bank``) and has no bank register of its own. The line of row 53 is
+gone, and the line of row 52 now compares the bank index with
+``ws_act_bank`` instead of the removed register, so its text is gone as well.
+Both rows left the table. ``dv/mutants/retired_ids.txt`` lists their ids
+with those of rows 10, 16, 17, 18 and 26, and the draw gives no listed id
+again. The same change moved the lines of rows 11 and 47 in the channel store
+and of row 49 in the covariance unit, and each row now names its new line
+with unchanged text.
+
+A sixth draw (seed name ``mutant_draw_irc_bank``) restored the two rows, in
+one call of ``draw_mutants.py`` with one row per group of sources. It gave
+one row of control logic and one of the datapath, so the table again holds 48
+rows, 25 of control logic and 23 of the datapath. The table was committed
+before the rows were run.
+
+.. list-table:: Draw ``mutant_draw_irc_bank``
+   :header-rows: 1
+
+   * - Sources in ``rtl/front/``
+     - Unit
+     - Test in ``dv/tests/``
+     - Row
+   * - ``slv_irc.v``, ``slv_irc_chol.v``, ``slv_irc_rsqrt.v``,
+       ``slv_irc_wcol.v``
+     - ``irc``
+     - ``unit/irc/test_irc.py``
+     - 54
+   * - ``slv_irc_store.v``
+     - ``irc_whiten``
+     - ``top/test_top_irc.py``
+     - 55
+
+Every row of ``irc`` and ``irc_whiten`` was then run with
+``run_mutants.py --only 48,49,50,51,54,55`` on three jobs, while other jobs
+kept the 8-core machine at a load of about 15. The run took 133 s, and the
+six rows took 242 s between them, as listed below. After the last planted
+variant of row 48 was added, the six rows were run again through an
+active-units file that lists only the two units, the path that ``make
+mutants`` takes, with the compiler cache filled. That run passed in 105 s,
+with 81 s for row 48, 86 s for row 55 and 216 s for the six rows. Rows 11 and 47, whose lines had moved, were
+run the same way on two jobs and were both killed, by ``retag_and_swap_clear``
+and ``idle_bus_values_ignored``, in 18 s.
+
+.. list-table:: Run of the rows of interference rejection
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Fault
+     - Result
+     - Time (s)
+   * - 48
+     - ``slv_irc_chol.v:521``
+     - ``chol_cu_dvalid_s3`` reset to 1
+     - proved equivalent, with its planted variants
+     - 73
+   * - 49
+     - ``slv_irc.v:265``
+     - a PRB's bad flag kept only while every later tile beat is wrong as
+       well
+     - killed by ``misplaced_covariance``
+     - 22
+   * - 50
+     - ``slv_irc_whiten.v:162``
+     - the real part saturated from ``SAMPLE_MAX`` upward instead of above it
+     - proved equivalent
+     - 10
+   * - 51
+     - ``slv_irc_whiten.v:50``
+     - ``wh_valid_a`` reset to 1
+     - killed by ``whiten_random``
+     - 5
+   * - 54
+     - ``slv_irc.v:296``
+     - the PRB overrun flag set at every PRB step but the last
+     - killed by ``plain_packets_pass``
+     - 21
+   * - 55
+     - ``slv_irc_store.v:66``
+     - valid bits written and cleared in the active bank instead of the write
+       bank
+     - killed by ``irc_packet_ahead_and_late``
+     - 111
+
+Row 54 is caught by the assertion ``a_clear_range`` of ``slv_irc_chk.sv``
+and row 55 by ``a_valid_rise`` of ``slv_irc_store_chk.sv``. Every row of
+``irc`` and ``irc_whiten`` is now killed or proved, so both units are listed
+in ``active_units.txt`` and their rows run in ``make mutants``. Of the 48
+rows, 4 are proved equivalent (41, 44, 48 and 50), 2 are waived (19 and 35)
+and 42 are killed in their last runs. After the merge of the shared bank
+state, only the rows named above were run. Row 55 is the only row with a top-level test, and its build is
+most of its time. On 8 jobs the six rows add about 30 s of wall time to
+``make mutants`` if they fill free cores, and up to 111 s if row 55 starts
+last. Neither figure was measured in a whole run of ``make mutants``.
 
 Formal proofs
 -------------
