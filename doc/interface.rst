@@ -273,10 +273,12 @@ Slot boundary
 ~~~~~~~~~~~~~
 
 The commit of a slot (specification, section Allocations and the slot timeline) is due in
-every cycle in which a table is pending and the ingest allows it. With no
-symbol in progress at the slot strobe, it becomes due in the second cycle
-after the cycle in which ``slot_strobe`` is high. From that cycle up to and
-including the commit cycle, channel TREADY is low.
+every cycle in which a table is pending and the ingest allows it. When no
+symbol is in progress at the slot strobe and the active slot's symbol 13 has
+ended, no slot is active, or the first beat of the next slot's symbol waits
+at the RE port, it becomes due in the second cycle after the cycle in which
+``slot_strobe`` is high. From the cycle in which the commit becomes due up to
+and including the commit cycle, channel TREADY is low.
 
 The commit is held only while the covariance unit still holds PRBs of an IRC
 packet that it took whole (both covariance beats and all twelve tile beats

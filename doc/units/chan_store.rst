@@ -117,7 +117,7 @@ also writes its whitening entry. The PRB's second half and valid bit are
 written in the next cycle, into the bank that was the write bank before, so
 the commit can take place in that cycle.
 
-.. list-table:: Commit timing with no symbol in progress at the slot strobe
+.. list-table:: Commit timing with ``ing_commit_ok`` high from the slot strobe on
    :header-rows: 1
 
    * - Event
