@@ -375,8 +375,8 @@ rule, TREADY low without ``port_en``, while the commit is due and during a
 retag, writes only to the write bank and below tile 819, the reciprocal three
 cycles after an accepted start beat, and that a valid bit rises only with the
 write of that tile's second half in that bank. For the commit hold it asserts
-that the commit falls exactly when it is due and not held, that only a whole
-PRB holds it, that it comes at most ``SLV_IRC_COMMIT_HOLD_MAX`` cycles after
+that the commit falls exactly when it is due and not held, that no PRB
+becomes whole while the commit waits, that it comes at most ``SLV_IRC_COMMIT_HOLD_MAX`` cycles after
 it became due, and that a whole PRB tagged for the write bank always reaches
 the whitening store unless a retag came after it. The whitening store's
 checker asserts that its bank roles differ and change only with its swap, the

@@ -105,8 +105,10 @@ module slv_chan_store_chk (
   assert property (@(posedge clk) disable iff (!chk_released)
       tm_commit == (tm_commit_due && !cs_irc_hold));
 
-  a_hold_whole :
-  assert property (@(posedge clk) disable iff (!chk_released) cs_irc_hold |-> irc_whole);
+  // no prb becomes whole while the commit waits, so only prbs taken before it was due hold it
+  a_hold_no_new_prb :
+  assert property (@(posedge clk) disable iff (!chk_released)
+      tm_commit_due && !tm_commit |=> !tm_commit_due || !irc_whole || $past(irc_whole));
 
   reg [WAIT_W-1:0] due_wait_q;
 
