@@ -284,8 +284,8 @@ The commit is held only while the covariance unit still holds PRBs of an IRC
 packet that it took whole (both covariance beats and all twelve tile beats
 accepted at the port) before the commit became due, until each of them has
 been written into the write bank of the channel store and of the whitening
-store. The commit takes place at most ``SLV_IRC_COMMIT_HOLD_MAX`` = 64 cycles
-after it became due. A plain packet never holds the commit.
+store. The commit takes place at most ``SLV_IRC_COMMIT_HOLD_MAX`` cycles
+after it became due (specification, section Channel store). A plain packet never holds the commit.
 
 A PRB of which only part was taken when the commit became due is abandoned.
 None of its tiles becomes valid and its whitening entry stays invalid, so its

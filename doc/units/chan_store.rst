@@ -133,8 +133,8 @@ the commit can take place in that cycle.
    * - commit with a whole PRB in ``slv_irc``
      - the cycle after the handshake of its twelfth output beat
 
-The commit takes place at most ``SLV_IRC_COMMIT_HOLD_MAX`` = 64 cycles after
-it became due. The longest hold is that of a PRB whose twelfth tile beat is
+The commit takes place at most ``SLV_IRC_COMMIT_HOLD_MAX`` cycles after it
+became due, a bound that the specification states. The longest hold is that of a PRB whose twelfth tile beat is
 taken in the cycle before the commit becomes due, eleven cycles after its
 factorization started, and lasts 62 cycles. A plain packet never raises the
 hold, so plain commits keep their timing. A held commit counts as deferred
@@ -357,7 +357,7 @@ Figures
      - set at the end of the next cycle
      - ``a_valid_rise`` in the checker
    * - commit due to commit, longest hold
-     - 62 cycles, against 64 (``SLV_IRC_COMMIT_HOLD_MAX``)
+     - 62 cycles, within ``SLV_IRC_COMMIT_HOLD_MAX``
      - ``hold_sweep_every_beat``
    * - synthesis at the slow corner, layout estimate, with ``slv_irc``, before
        the bounded commit hold
@@ -375,10 +375,10 @@ rule, TREADY low without ``port_en``, while the commit is due and during a
 retag, writes only to the write bank and below tile 819, the reciprocal three
 cycles after an accepted start beat, and that a valid bit rises only with the
 write of that tile's second half in that bank. For the commit hold it asserts
-that the commit falls exactly when it is due and not held, that no PRB
-becomes whole while the commit waits, that it comes at most ``SLV_IRC_COMMIT_HOLD_MAX`` cycles after
-it became due, and that a whole PRB tagged for the write bank always reaches
-the whitening store unless a retag came after it. The whitening store's
+that the commit falls exactly when it is due and not held, that no PRB becomes
+whole while the commit waits, that the commit comes within the bound, and
+that a whole PRB tagged for the write bank always reaches the whitening store
+unless a retag came after it. The whitening store's
 checker asserts that its bank roles differ and change only with its swap, the
 write bank becoming the active bank.
 
