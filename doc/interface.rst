@@ -273,17 +273,19 @@ Slot boundary
 ~~~~~~~~~~~~~
 
 The commit of a slot (specification, section Allocations and the slot timeline) is due in
-every cycle in which a table is pending and the ingest allows it. With no
-symbol in progress at the slot strobe, it becomes due in the second cycle
-after the cycle in which ``slot_strobe`` is high. From that cycle up to and
-including the commit cycle, channel TREADY is low.
+every cycle in which a table is pending and the ingest allows it. When no
+symbol is in progress at the slot strobe and the active slot's symbol 13 has
+ended, no slot is active, or the first beat of the next slot's symbol waits
+at the RE port, it becomes due in the second cycle after the cycle in which
+``slot_strobe`` is high. From the cycle in which the commit becomes due up to
+and including the commit cycle, channel TREADY is low.
 
 The commit is held only while the covariance unit still holds PRBs of an IRC
 packet that it took whole (both covariance beats and all twelve tile beats
 accepted at the port) before the commit became due, until each of them has
 been written into the write bank of the channel store and of the whitening
-store. The commit takes place at most ``SLV_IRC_COMMIT_HOLD_MAX`` = 64 cycles
-after it became due. A plain packet never holds the commit.
+store. The commit takes place at most ``SLV_IRC_COMMIT_HOLD_MAX`` cycles
+after it became due (specification, section Channel store). A plain packet never holds the commit.
 
 A PRB of which only part was taken when the commit became due is abandoned.
 None of its tiles becomes valid and its whitening entry stays invalid, so its
