@@ -124,6 +124,21 @@ class _Table:
     strobe_index: int
 
 
+@dataclass
+class BankSwap:
+    """A bank swap at a commit, in the cycle in which the commit became due.
+
+    abandoned is the PRB of a covariance packet that was partly taken then, or None,
+    and written the PRBs whose whitening entries the new active bank holds.
+    """
+    cycle: int
+    slot: int
+    kind: str
+    abandoned: int = None
+    written: tuple = ()
+    epoch: int = 0
+
+
 COUNTER_INDEX = {"INVALID_DESC": spec.SLV_CNT_INVALID_DESC, "SLOT_SKIPPED": spec.SLV_CNT_SLOT_SKIPPED,
                  "LATE_CHAN": spec.SLV_CNT_LATE_CHAN, "TLAST_MISSING": spec.SLV_CNT_TLAST_MISSING,
                  "EARLY_END": spec.SLV_CNT_EARLY_END, "SYM_SEQ": spec.SLV_CNT_SYM_SEQ,
@@ -134,6 +149,20 @@ IRC_COUNTER_INDEX = {"IRC_FLOOR": spec.SLV_CNT_IRC_FLOOR, "IRC_MISMATCH": spec.S
 IRC_INC = spec.read_includes(spec.INCLUDE_FILES + ("slv_irc.vh",))
 BEAT_VALUES = IRC_INC["SLV_COV_BEAT_VALUES"]
 PRB_BEATS = spec.SLV_TILES_PER_PRB * spec.SLV_NUM_ANT
+IRC_PRB_BEATS = spec.SLV_COV_BEATS + PRB_BEATS
+
+# cycle in which a commit is due, counted from the cycle in which the model takes it: the
+# cycle that samples the slot strobe, the handshake of the beat that ends the old slot, or
+# the handshake of the waiting first beat of symbol 0
+COMMIT_DUE = {"strobe": 2, "symbol end": 1, "waiting": -1}
+
+# whether a commit that abandons a partly taken covariance PRB counts it in COV_MISPLACED
+ABANDONED_PRB_MISPLACED = False
+
+
+def commit_hold_max():
+    """SLV_IRC_COMMIT_HOLD_MAX of slv_irc.vh, None while the include does not define it."""
+    return IRC_INC.get("SLV_IRC_COMMIT_HOLD_MAX")
 
 
 def _signed16(value):
@@ -360,6 +389,7 @@ class TopModel(EventConditions):
         self.tiles = []
         self.violations = []
         self.commits = []
+        self.swaps = []
         self.stats = StatsModel()
         self.conditions = []
         self.spans = []
@@ -386,6 +416,8 @@ class TopModel(EventConditions):
         self.strobe_log = []
         self.write_bank = _Bank(0)
         self.read_bank = _Bank(0xFF)
+        self.swap_due = None
+        self.swap_kind = None
         self.ch_drop_until_sop = True
         self.ch_count = 0
         self.ch_sop = None
@@ -395,6 +427,8 @@ class TopModel(EventConditions):
         self._ev_reset_state()
 
     def _write_slot(self):
+        if self.swap_due is not None:
+            return self.write_bank.slot
         return self.pending.slot if self.pending is not None else self.slot_next & 0xFF
 
     # descriptors
@@ -443,11 +477,13 @@ class TopModel(EventConditions):
 
     def _slot_next_write(self, data):
         self.slot_next = data & 0xFF
-        if self.pending is None:
+        if self.pending is None and self.swap_due is None:
             self.write_bank.slot = self.slot_next
 
     # timing controller
     def _strobe(self, strobe):
+        if self.swap_due is not None:
+            self._swap()
         self.symbol_strobes += 1
         if strobe.slot:
             self.slot_strobes += 1
@@ -470,15 +506,15 @@ class TopModel(EventConditions):
         self.strobe_log.append((strobe.cycle, strobe.slot, index))
         if self.ingest == "drop_reset":
             self.ingest = "idle"
-        self._eager_commit(strobe.cycle)
+        self._eager_commit(strobe.cycle, "strobe")
 
-    def _eager_commit(self, cycle):
+    def _eager_commit(self, cycle, kind="symbol end"):
         if self.pending is None or self.ingest != "idle":
             return
         if self.active is None or self.active_sym13_done:
-            self._commit(cycle, "between symbols")
+            self._commit(cycle, "between symbols", kind)
 
-    def _commit(self, cycle, why):
+    def _commit(self, cycle, why, kind):
         self.stats.commit(cycle, self.active, self.epoch, why, self.strobe_log)
         table = self.pending
         entries = []
@@ -494,12 +530,31 @@ class TopModel(EventConditions):
         self.pending = None
         self.last_started = -1
         self.active_sym13_done = False
+        self.commits.append((cycle, table.slot, why))
+        self.swap_due = cycle + COMMIT_DUE[kind]
+        self.swap_kind = kind
+        if self.swap_due <= cycle:
+            self._swap()
+
+    def _swap(self):
+        """The banks swap where the commit became due.
+
+        No channel beat is taken from then until the commit, so every beat taken before
+        it was judged against the old write bank. A covariance PRB taken whole by then is
+        written before the commit, and one taken in part is abandoned.
+        """
+        cycle = self.swap_due
+        self.swap_due = None
+        abandoned = self._irc_abandon()
         self.read_bank, self.write_bank = self.write_bank, self.read_bank
         self.write_bank.retag(self.slot_next)
-        self.commits.append((cycle, table.slot, why))
+        self.swaps.append(BankSwap(cycle, self.read_bank.slot, self.swap_kind, abandoned,
+                                   tuple(sorted(self.read_bank.whitening)), self.epoch))
 
     # channel store
     def _channel_beat(self, beat):
+        if self.swaps and self.swaps[-1].epoch == self.epoch and beat.cycle == self.swaps[-1].cycle:
+            self.violations.append(f"channel beat taken in cycle {beat.cycle}, in which the commit is due")
         if self.ch_drop_until_sop and not beat.sop:
             return
         self.ch_drop_until_sop = False
@@ -590,6 +645,18 @@ class TopModel(EventConditions):
         if beat.last:
             self._irc_emit(good=False)
 
+    def _irc_abandon(self):
+        """A commit abandons the current PRB of a covariance packet when part of it was taken."""
+        state = self.ch_irc
+        if state is None or not (state["taken"] or state["beats"]):
+            return None
+        prb = (state["first"] + spec.SLV_TILES_PER_PRB * state["ordinal"]) // spec.SLV_TILES_PER_PRB
+        if ABANDONED_PRB_MISPLACED:
+            self.irc_counters["COV_MISPLACED"] += 1
+        state.update(ordinal=state["ordinal"] + 1, taken=0, named_ok=True, words=[], beats=0, fields_ok=True,
+                     rows=[], tiles=[], entry=None, discard=False)
+        return prb
+
     def _irc_factor(self):
         """Factorization at the first tile beat of a PRB with its two covariance beats."""
         state = self.ch_irc
@@ -642,12 +709,14 @@ class TopModel(EventConditions):
         return False
 
     def _start_symbol(self, beat):
+        if self.swap_due is not None:
+            self._swap()
         index = beat.symbol
         if not self._belongs_active(index):
             if self.pending is None:
                 self.violations.append(f"symbol {index} started in cycle {beat.cycle} with no table to commit")
                 return False
-            self._commit(beat.cycle, f"symbol {index} waiting")
+            self._commit(beat.cycle, f"symbol {index} waiting", "waiting")
         elif not self._strobe_seen(index, beat.cycle):
             self.violations.append(f"symbol {index} of slot {self.active.slot} started in cycle {beat.cycle} "
                                    "before its strobe")
@@ -804,6 +873,8 @@ class TopModel(EventConditions):
         events.sort(key=lambda event: (event[0], event[1]))
         ready_cycle = resets[0][2] if resets else 0
         for cycle, _order, kind, payload in events:
+            if self.swap_due is not None and cycle >= self.swap_due:
+                self._swap()
             if kind == "reset":
                 self._ev_cut(cycle)
                 self._reset_state(self.epoch + 1)
@@ -821,6 +892,8 @@ class TopModel(EventConditions):
                 self._slot_next_write(payload.data)
             else:
                 self._apb_write(payload.addr, payload.data, payload.strb)
+        if self.swap_due is not None:
+            self._swap()
         return self.expected_beats()
 
     # output
