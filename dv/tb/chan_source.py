@@ -1,7 +1,9 @@
 from dataclasses import dataclass
 
+from cocotb.triggers import RisingEdge
+
 from model import spec_constants as spec
-from model.top_model import IRC_INC
+from model.top_model import IRC_INC, IRC_PRB_BEATS
 from tb.stream import Pacing, StreamSource
 
 
@@ -117,3 +119,17 @@ class ChannelSource(StreamSource):
 
     def send(self, beats):
         self.queue.extend(beats)
+
+    async def wait_taken(self, beat, timeout_cycles=40000):
+        """Wait until `beat` has been taken; returns its handshake cycle."""
+        start = self.clock.cycle()
+        while beat.cycle is None:
+            await RisingEdge(self.dut.clk)
+            if self.clock.cycle() - start > timeout_cycles:
+                raise TimeoutError(f"channel beat {beat} not taken in {timeout_cycles} cycles")
+        return beat.cycle
+
+
+def irc_prb_sections(beats):
+    """The beats of an undamaged IRC packet, PRB by PRB: two covariance beats, then twelve tile beats."""
+    return [beats[start:start + IRC_PRB_BEATS] for start in range(0, len(beats), IRC_PRB_BEATS)]
