@@ -1,0 +1,312 @@
+from pathlib import Path
+
+import cocotb
+import numpy as np
+
+from model import spec_constants as spec
+from model.top_model import ABANDONED_PRB_MISPLACED, COMMIT_DUE, Allocation, commit_hold_max
+from tb import SlvEnv
+from tb.chan_source import irc_prb_sections
+from tb.events import EventLogReader
+from tb.runner import run_top
+from tb.scoreboard import Scoreboard
+from tb.sequences import send_symbol
+from tb.stimulus import Scenario
+
+SEED_STROBE_MID_PACKET = 7301
+SEED_STROBE_AFTER_PACKET = 7302
+SEED_PLAIN_ACROSS_STROBE = 7303
+
+QPSK, QAM16, QAM64 = spec.SLV_MOD_QPSK, spec.SLV_MOD_QAM16, spec.SLV_MOD_QAM64
+LOAD_SHIFT = 4
+
+# the strobe is placed this many cycles after the handshake of the beat that triggers it,
+# so that the timer can still be scheduled whichever coroutine runs first at that edge
+STROBE_AFTER_TRIGGER = 3
+
+# PRB of the long packet in whose tile beats the commit becomes due, and the tile beat
+# of that PRB whose handshake places the strobe
+INTERRUPTED_PRB = 7
+TRIGGER_TILE_BEAT = 4
+
+# plain packet beat whose handshake places the strobe
+PLAIN_TRIGGER_BEAT = 40
+
+# tag of a packet that is late for slot 0
+LATE_SLOT = 0xFF
+
+
+async def bring_up(dut, seed):
+    env = SlvEnv(dut)
+    await env.start()
+    await env.apb.write_irc_control(LOAD_SHIFT, True)
+    # symbol 0 is queued early and offered only after the strobe, since the ingest drops beats until then
+    env.re.pacing.hold = True
+    return env, Scenario(seed)
+
+
+async def strobe_after(env, beat):
+    """Slot strobe a few cycles after `beat` is taken, with symbol 0 offered from the next cycle."""
+    taken = await env.ch.wait_taken(beat)
+    strobe = max(taken + STROBE_AFTER_TRIGGER, env.clock.cycle() + 2)
+    env.timer.schedule(strobe, slot=True)
+    env.re.pacing.open_cycle = strobe + 1
+    env.re.pacing.hold = False
+    await env.clock.wait_cycle(strobe)
+    return strobe
+
+
+def other_covariance(prb):
+    """A covariance unlike the scenario's, so that a W written from the late packet would show in the LLRs."""
+    rng = np.random.default_rng([SEED_STROBE_AFTER_PACKET, prb])
+    g = (rng.standard_normal((4, 2)) + 1j * rng.standard_normal((4, 2))) * 0.7
+    return g @ g.conj().T + 0.01 * np.eye(4)
+
+
+def first_re(env, symbol=0):
+    return next((b.cycle for b in env.re.accepted if b.symbol == symbol and b.subcarrier == 0), None)
+
+
+def commit_window(env, strobe, errors):
+    """(due, commit) of the slot strobe's commit, from the first RE of the waiting symbol 0."""
+    due = strobe + COMMIT_DUE["strobe"]
+    first = first_re(env)
+    if first is None:
+        errors.append("symbol 0 was never taken")
+        return due, None
+    commit = first - 1
+    bound = commit_hold_max()
+    if bound is None:
+        errors.append("SLV_IRC_COMMIT_HOLD_MAX is not defined in slv_irc.vh, so the hold bound cannot be checked")
+    elif commit - due > bound:
+        errors.append(f"commit in cycle {commit}, {commit - due} cycles after it became due in cycle {due}, "
+                      f"more than SLV_IRC_COMMIT_HOLD_MAX = {bound}")
+    if commit < due:
+        errors.append(f"symbol 0 taken in cycle {first}, before the commit could be due in cycle {due}")
+    during = [b.cycle for b in env.ch.accepted if due <= b.cycle <= commit]
+    if during:
+        errors.append(f"channel beats taken in cycles {during[:8]} while the commit was due (cycles {due} to {commit})")
+    return due, commit
+
+
+def split_prbs(beats, due):
+    """PRB sections of an IRC packet: taken whole before `due`, taken in part, and taken after."""
+    whole, partial, after = [], [], []
+    for prb, section in enumerate(irc_prb_sections(beats)):
+        before = sum(1 for b in section if b.cycle is not None and b.cycle < due)
+        (whole if before == len(section) else partial if before else after).append(prb)
+    return whole, partial, after
+
+
+async def finish(env, errors):
+    """Event log, counters, scoreboard and event model; every disagreement goes to `errors`."""
+    env.log_summary()
+    records = await EventLogReader(env.apb).drain()
+    for record in records:
+        cocotb.log.info("design record: %s", record)
+    counters = await env.apb.read_counters(irc=True)
+    board = Scoreboard(env)
+    try:
+        board.check(check_timing=True, counters=counters)
+    except AssertionError as error:
+        errors.append(f"scoreboard: {error}")
+    try:
+        board.check_events(sink_always_ready=True)
+    except AssertionError as error:
+        errors.append(f"event log: {error}")
+    if board.model.llr_agnostic:
+        errors.append("no lane model, so no LLR value was compared")
+    return board, counters, records
+
+
+def tiles_of(board, rnti):
+    return [t for t in board.model.tiles if t.entry.rnti == rnti]
+
+
+def prb_outcome(board, alloc):
+    """{PRB offset in the allocation: set of (erased, whitened)} over the allocation's tiles."""
+    outcome = {}
+    for tile in tiles_of(board, alloc.rnti):
+        prb = tile.tile // spec.SLV_TILES_PER_PRB - alloc.start_prb
+        outcome.setdefault(prb, set()).add((tile.erase, tile.irc))
+    return outcome
+
+
+def report(errors):
+    for text in errors:
+        cocotb.log.error("%s", text)
+    assert not errors, f"{len(errors)} failures, first: {errors[0]}"
+
+
+@cocotb.test()
+async def irc_hold_strobe_mid_packet(dut):
+    env, scenario = await bring_up(dut, SEED_STROBE_MID_PACKET)
+    long = Allocation(0x7A0, 10, 20, layers=2, mod=QAM16, irc=True)
+    plain = Allocation(0x7A1, 40, 2, layers=4, mod=QPSK)
+    table = [long, plain]
+    errors = []
+
+    # the long packet for slot 0 after a plain one, the slot strobe inside one of its PRBs
+    await env.apb.program_slot(table)
+    env.ch.send_packet(**scenario.packet(1, plain, 0))
+    beats = env.ch.send_irc_packet(**scenario.irc_packet(0, long, 0))
+    send_symbol(env, scenario, table, 0, 0)
+    trigger = irc_prb_sections(beats)[INTERRUPTED_PRB][spec.SLV_COV_BEATS + TRIGGER_TILE_BEAT]
+    strobe = await strobe_after(env, trigger)
+    await env.re.wait_idle(40000)
+    await env.ch.wait_idle(40000)
+    await env.wait_llr_idle()
+
+    due, commit = commit_window(env, strobe, errors)
+    whole, partial, after = split_prbs(beats, due)
+    board, counters, records = await finish(env, errors)
+    outcome = prb_outcome(board, long)
+    swap = board.model.swaps[0] if board.model.swaps else None
+    cocotb.log.info("measured: slot strobe in cycle %d, commit due in cycle %d, commit in cycle %s, first RE of "
+                    "symbol 0 in cycle %s, PRBs taken whole %s, in part %s, after %s", strobe, due, commit,
+                    first_re(env), whole, partial, after)
+    cocotb.log.info("measured: counters %s, model swap %s", counters, swap)
+
+    # the case itself
+    if partial != [INTERRUPTED_PRB]:
+        errors.append(f"PRB {INTERRUPTED_PRB} should be the one taken in part at the due cycle, found {partial}")
+    if swap is None or swap.cycle != due or swap.abandoned != long.start_prb + INTERRUPTED_PRB:
+        errors.append(f"the model's swap {swap} is not the abandoning commit due in cycle {due}")
+    if any(b.cycle is None for b in beats):
+        errors.append("the rest of the long packet was not taken")
+
+    # whole PRBs whitened, the rest erased
+    for prb in range(long.prb_count):
+        want = {(False, True)} if prb in whole else {(True, False)}
+        if outcome.get(prb) != want:
+            errors.append(f"PRB {long.start_prb + prb}: tiles (erased, whitened) {outcome.get(prb)}, expected {want}")
+    if any(t.erase for t in tiles_of(board, plain.rnti)):
+        errors.append("the plain allocation sent before the strobe has erased tiles")
+
+    # counters and the event of the late packet
+    lost = spec.SLV_TILES_PER_PRB * (long.prb_count - len(whole))
+    expected = {"LATE_CHAN": 1, "ERASED_TILE": lost, "IRC_MISMATCH": lost,
+                "COV_MISPLACED": int(ABANDONED_PRB_MISPLACED)}
+    for name, value in expected.items():
+        if counters.get(name) != value:
+            errors.append(f"counter {name} reads {counters.get(name)}, expected {value}")
+    late_chan = [r for r in records if r.kind == spec.SLV_LOG_LATE_CHAN]
+    if [(r.alloc, r.slot) for r in late_chan] != [(0, 0)]:
+        errors.append(f"late-channel records {late_chan}, expected one for allocation 0 of slot 0")
+    report(errors)
+
+
+@cocotb.test()
+async def irc_hold_strobe_after_last_beat(dut):
+    env, scenario = await bring_up(dut, SEED_STROBE_AFTER_PACKET)
+    whitened = Allocation(0x7B0, 30, 6, layers=3, mod=QAM64, irc=True)
+    plain = Allocation(0x7B1, 50, 2, layers=2, mod=QAM16)
+    table = [whitened, plain]
+    errors = []
+
+    # slot strobe just after the IRC packet's last beat
+    await env.apb.program_slot(table)
+    env.ch.send_packet(**scenario.packet(1, plain, 0))
+    beats = env.ch.send_irc_packet(**scenario.irc_packet(0, whitened, 0))
+    send_symbol(env, scenario, table, 0, 0)
+    strobe = await strobe_after(env, beats[-1])
+
+    # a late IRC packet with other covariances offered from the due cycle, which the admission drops
+    due = strobe + COMMIT_DUE["strobe"]
+    env.ch.pacing.open_cycle = due
+    late_packet = env.ch.send_irc_packet(**scenario.irc_packet(0, whitened, LATE_SLOT, covariance=other_covariance))
+    await env.re.wait_idle(40000)
+    await env.ch.wait_idle(40000)
+    await env.wait_llr_idle()
+
+    due, commit = commit_window(env, strobe, errors)
+    board, counters, records = await finish(env, errors)
+    outcome = prb_outcome(board, whitened)
+    last_taken = beats[-1].cycle
+    cocotb.log.info("measured: last beat in cycle %d, slot strobe in cycle %d, commit due in cycle %d, commit in "
+                    "cycle %s (held %s cycles), first beat of the late packet in cycle %s", last_taken, strobe,
+                    due, commit, None if commit is None else commit - due, late_packet[0].cycle)
+    cocotb.log.info("measured: counters %s, model swap %s", counters, board.model.swaps[:1])
+
+    # every PRB written and detected
+    for prb in range(whitened.prb_count):
+        if outcome.get(prb) != {(False, True)}:
+            errors.append(f"PRB {whitened.start_prb + prb}: tiles (erased, whitened) {outcome.get(prb)}, "
+                          "expected all whitened")
+    if board.model.swaps and board.model.swaps[0].abandoned is not None:
+        errors.append(f"the model abandons PRB {board.model.swaps[0].abandoned}, but the packet ended before the strobe")
+
+    if any(t.erase for t in tiles_of(board, plain.rnti)):
+        errors.append("the plain allocation sent before the strobe has erased tiles")
+
+    # the port takes the next beat in the cycle after the commit, and that packet is late
+    if commit is not None and late_packet[0].cycle != commit + 1:
+        errors.append(f"first beat of the late packet taken in cycle {late_packet[0].cycle}, expected {commit + 1}, "
+                      "the cycle after the commit")
+    expected = {"LATE_CHAN": 1, "ERASED_TILE": 0, "IRC_MISMATCH": 0, "COV_MISPLACED": 0}
+    for name, value in expected.items():
+        if counters.get(name) != value:
+            errors.append(f"counter {name} reads {counters.get(name)}, expected {value}")
+    late_chan = [r for r in records if r.kind == spec.SLV_LOG_LATE_CHAN]
+    if [(r.alloc, r.slot) for r in late_chan] != [(0, LATE_SLOT)]:
+        errors.append(f"late-channel records {late_chan}, expected one for allocation 0 of slot {LATE_SLOT}")
+    report(errors)
+
+
+@cocotb.test()
+async def plain_packet_across_strobe(dut):
+    env, scenario = await bring_up(dut, SEED_PLAIN_ACROSS_STROBE)
+    plain = Allocation(0x7C0, 60, 10, layers=4, mod=QAM16)
+    table = [plain]
+    errors = []
+
+    await env.apb.program_slot(table)
+    beats = env.ch.send_packet(**scenario.packet(0, plain, 0))
+    send_symbol(env, scenario, table, 0, 0)
+    strobe = await strobe_after(env, beats[PLAIN_TRIGGER_BEAT])
+    await env.re.wait_idle(40000)
+    await env.ch.wait_idle(40000)
+    await env.wait_llr_idle()
+
+    due, commit = commit_window(env, strobe, errors)
+    board, counters, records = await finish(env, errors)
+    taken = [b.cycle for b in beats]
+    written = sum(1 for cycle in taken if cycle < due) // spec.SLV_NUM_ANT
+    cocotb.log.info("measured: slot strobe in cycle %d, commit due in cycle %d, commit in cycle %s, channel beats "
+                    "taken in cycles %s around it, %d tiles written before it", strobe, due, commit,
+                    [c for c in taken if due - 3 <= c <= due + 3], written)
+
+    # the commit and symbol 0 keep the timing of a commit without a covariance packet
+    if commit != due:
+        errors.append(f"commit in cycle {commit}, expected exactly the due cycle {due}")
+    if due - 1 not in taken or due + 1 not in taken or due in taken:
+        errors.append(f"the packet should be taken in cycles {due - 1} and {due + 1} but not {due}: "
+                      f"{[c for c in taken if due - 3 <= c <= due + 3]}")
+
+    erased = sorted(t.tile - plain.tiles()[0] for t in tiles_of(board, plain.rnti) if t.erase)
+    if erased != list(range(written, len(plain.tiles()))):
+        errors.append(f"erased tiles {erased}, expected every tile from {written} on")
+    expected = {"LATE_CHAN": 1, "ERASED_TILE": len(plain.tiles()) - written, "IRC_MISMATCH": 0, "COV_MISPLACED": 0}
+    for name, value in expected.items():
+        if counters.get(name) != value:
+            errors.append(f"counter {name} reads {counters.get(name)}, expected {value}")
+    late_chan = [r for r in records if r.kind == spec.SLV_LOG_LATE_CHAN]
+    if [(r.alloc, r.slot) for r in late_chan] != [(0, 0)]:
+        errors.append(f"late-channel records {late_chan}, expected one for allocation 0 of slot 0")
+    report(errors)
+
+
+def run(testcase, seed):
+    run_top("test_top_irc_hold", Path(__file__).parent, testcase, seed)
+
+
+def test_irc_hold_strobe_mid_packet():
+    run("irc_hold_strobe_mid_packet", SEED_STROBE_MID_PACKET)
+
+
+def test_irc_hold_strobe_after_last_beat():
+    run("irc_hold_strobe_after_last_beat", SEED_STROBE_AFTER_PACKET)
+
+
+def test_plain_packet_across_strobe():
+    run("plain_packet_across_strobe", SEED_PLAIN_ACROSS_STROBE)
