@@ -156,9 +156,6 @@ IRC_PRB_BEATS = spec.SLV_COV_BEATS + PRB_BEATS
 # the handshake of the waiting first beat of symbol 0
 COMMIT_DUE = {"strobe": 2, "symbol end": 1, "waiting": -1}
 
-# whether a commit that abandons a partly taken covariance PRB counts it in COV_MISPLACED
-ABANDONED_PRB_MISPLACED = False
-
 
 def commit_hold_max():
     """SLV_IRC_COMMIT_HOLD_MAX of slv_irc.vh, None while the include does not define it."""
@@ -418,6 +415,7 @@ class TopModel(EventConditions):
         self.read_bank = _Bank(0xFF)
         self.swap_due = None
         self.swap_kind = None
+        self.irc_abandoned = None
         self.ch_drop_until_sop = True
         self.ch_count = 0
         self.ch_sop = None
@@ -559,6 +557,7 @@ class TopModel(EventConditions):
             return
         self.ch_drop_until_sop = False
         if beat.sop:
+            self._irc_next_packet(beat)
             self.ch_count = 0
             self.ch_sop = beat
             self.ch_rows = []
@@ -651,11 +650,24 @@ class TopModel(EventConditions):
         if state is None or not (state["taken"] or state["beats"]):
             return None
         prb = (state["first"] + spec.SLV_TILES_PER_PRB * state["ordinal"]) // spec.SLV_TILES_PER_PRB
-        if ABANDONED_PRB_MISPLACED:
-            self.irc_counters["COV_MISPLACED"] += 1
+        self.irc_abandoned = prb
         state.update(ordinal=state["ordinal"] + 1, taken=0, named_ok=True, words=[], beats=0, fields_ok=True,
                      rows=[], tiles=[], entry=None, discard=False)
         return prb
+
+    def _irc_next_packet(self, beat):
+        """An abandoned PRB leaves the covariance unit as a dropped PRB when the next packet reaches it.
+
+        Every start beat reaches the unit but that of a late covariance packet, which the
+        admission drops.
+        """
+        if self.irc_abandoned is None:
+            return
+        late = ((beat.slot - self._write_slot()) & 0xFF) >= 128
+        if getattr(beat, "cov", False) and late:
+            return
+        self.irc_counters["COV_MISPLACED"] += 1
+        self.irc_abandoned = None
 
     def _irc_factor(self):
         """Factorization at the first tile beat of a PRB with its two covariance beats."""
