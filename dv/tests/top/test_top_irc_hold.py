@@ -4,7 +4,7 @@ import cocotb
 import numpy as np
 
 from model import spec_constants as spec
-from model.top_model import ABANDONED_PRB_MISPLACED, COMMIT_DUE, Allocation, commit_hold_max
+from model.top_model import COMMIT_DUE, Allocation, commit_hold_max
 from tb import SlvEnv
 from tb.chan_source import irc_prb_sections
 from tb.events import EventLogReader
@@ -146,10 +146,12 @@ async def irc_hold_strobe_mid_packet(dut):
     table = [long, plain]
     errors = []
 
-    # the long packet for slot 0 after a plain one, the slot strobe inside one of its PRBs
+    # the long packet for slot 0 after a plain one, the slot strobe inside one of its PRBs, then a
+    # packet for slot 1, whose start lets the abandoned PRB leave the covariance unit as a dropped PRB
     await env.apb.program_slot(table)
     env.ch.send_packet(**scenario.packet(1, plain, 0))
     beats = env.ch.send_irc_packet(**scenario.irc_packet(0, long, 0))
+    env.ch.send_packet(**scenario.packet(1, plain, 1))
     send_symbol(env, scenario, table, 0, 0)
     trigger = irc_prb_sections(beats)[INTERRUPTED_PRB][spec.SLV_COV_BEATS + TRIGGER_TILE_BEAT]
     strobe = await strobe_after(env, trigger)
@@ -185,8 +187,7 @@ async def irc_hold_strobe_mid_packet(dut):
 
     # counters and the event of the late packet
     lost = spec.SLV_TILES_PER_PRB * (long.prb_count - len(whole))
-    expected = {"LATE_CHAN": 1, "ERASED_TILE": lost, "IRC_MISMATCH": lost,
-                "COV_MISPLACED": int(ABANDONED_PRB_MISPLACED)}
+    expected = {"LATE_CHAN": 1, "ERASED_TILE": lost, "IRC_MISMATCH": lost, "COV_MISPLACED": 1}
     for name, value in expected.items():
         if counters.get(name) != value:
             errors.append(f"counter {name} reads {counters.get(name)}, expected {value}")
