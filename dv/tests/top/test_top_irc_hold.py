@@ -4,7 +4,7 @@ import cocotb
 import numpy as np
 
 from model import spec_constants as spec
-from model.top_model import COMMIT_DUE, Allocation, commit_hold_max
+from model.top_model import COMMIT_DUE, IRC_PRB_BEATS, Allocation, commit_hold_max
 from tb import SlvEnv
 from tb.chan_source import irc_prb_sections
 from tb.events import EventLogReader
@@ -16,6 +16,7 @@ from tb.stimulus import Scenario
 SEED_STROBE_MID_PACKET = 7301
 SEED_STROBE_AFTER_PACKET = 7302
 SEED_PLAIN_ACROSS_STROBE = 7303
+SEED_STROBE_AFTER_PRB = 7304
 
 QPSK, QAM16, QAM64 = spec.SLV_MOD_QPSK, spec.SLV_MOD_QAM16, spec.SLV_MOD_QAM64
 LOAD_SHIFT = 4
@@ -24,8 +25,8 @@ LOAD_SHIFT = 4
 # so that the timer can still be scheduled whichever coroutine runs first at that edge
 STROBE_AFTER_TRIGGER = 3
 
-# PRB of the long packet in whose tile beats the commit becomes due, and the tile beat
-# of that PRB whose handshake places the strobe
+# PRB of the long packet at which the commit becomes due, and the tile beat of that PRB
+# whose handshake places the strobe in the mid-packet case
 INTERRUPTED_PRB = 7
 TRIGGER_TILE_BEAT = 4
 
@@ -138,23 +139,22 @@ def report(errors):
     assert not errors, f"{len(errors)} failures, first: {errors[0]}"
 
 
-@cocotb.test()
-async def irc_hold_strobe_mid_packet(dut):
-    env, scenario = await bring_up(dut, SEED_STROBE_MID_PACKET)
+async def strobe_in_long_packet(dut, seed, trigger_beat):
+    """Slot strobe placed by beat `trigger_beat` of PRB INTERRUPTED_PRB of a long IRC packet."""
+    env, scenario = await bring_up(dut, seed)
     long = Allocation(0x7A0, 10, 20, layers=2, mod=QAM16, irc=True)
     plain = Allocation(0x7A1, 40, 2, layers=4, mod=QPSK)
     table = [long, plain]
     errors = []
 
-    # the long packet for slot 0 after a plain one, the slot strobe inside one of its PRBs, then a
-    # packet for slot 1, whose start lets the abandoned PRB leave the covariance unit as a dropped PRB
+    # the long packet for slot 0 after a plain one, then a packet for slot 1, whose start lets
+    # an abandoned PRB leave the covariance unit as a dropped PRB
     await env.apb.program_slot(table)
     env.ch.send_packet(**scenario.packet(1, plain, 0))
     beats = env.ch.send_irc_packet(**scenario.irc_packet(0, long, 0))
     env.ch.send_packet(**scenario.packet(1, plain, 1))
     send_symbol(env, scenario, table, 0, 0)
-    trigger = irc_prb_sections(beats)[INTERRUPTED_PRB][spec.SLV_COV_BEATS + TRIGGER_TILE_BEAT]
-    strobe = await strobe_after(env, trigger)
+    strobe = await strobe_after(env, irc_prb_sections(beats)[INTERRUPTED_PRB][trigger_beat])
     await env.re.wait_idle(40000)
     await env.ch.wait_idle(40000)
     await env.wait_llr_idle()
@@ -164,16 +164,14 @@ async def irc_hold_strobe_mid_packet(dut):
     board, counters, records = await finish(env, errors)
     outcome = prb_outcome(board, long)
     swap = board.model.swaps[0] if board.model.swaps else None
-    cocotb.log.info("measured: slot strobe in cycle %d, commit due in cycle %d, commit in cycle %s, first RE of "
-                    "symbol 0 in cycle %s, PRBs taken whole %s, in part %s, after %s", strobe, due, commit,
-                    first_re(env), whole, partial, after)
+    cocotb.log.info("measured: slot strobe in cycle %d, commit due in cycle %d, commit in cycle %s (held %s cycles), "
+                    "first RE of symbol 0 in cycle %s, PRBs taken whole %s, in part %s, after %s", strobe, due, commit,
+                    None if commit is None else commit - due, first_re(env), whole, partial, after)
     cocotb.log.info("measured: counters %s, model swap %s", counters, swap)
 
-    # the case itself
-    if partial != [INTERRUPTED_PRB]:
-        errors.append(f"PRB {INTERRUPTED_PRB} should be the one taken in part at the due cycle, found {partial}")
-    if swap is None or swap.cycle != due or swap.abandoned != long.start_prb + INTERRUPTED_PRB:
-        errors.append(f"the model's swap {swap} is not the abandoning commit due in cycle {due}")
+    abandoned = None if not partial else long.start_prb + partial[0]
+    if swap is None or swap.cycle != due or swap.abandoned != abandoned:
+        errors.append(f"the model's swap {swap} is not the commit due in cycle {due} abandoning PRB {abandoned}")
     if any(b.cycle is None for b in beats):
         errors.append("the rest of the long packet was not taken")
 
@@ -187,13 +185,30 @@ async def irc_hold_strobe_mid_packet(dut):
 
     # counters and the event of the late packet
     lost = spec.SLV_TILES_PER_PRB * (long.prb_count - len(whole))
-    expected = {"LATE_CHAN": 1, "ERASED_TILE": lost, "IRC_MISMATCH": lost, "COV_MISPLACED": 1}
+    expected = {"LATE_CHAN": 1, "ERASED_TILE": lost, "IRC_MISMATCH": lost, "COV_MISPLACED": len(partial)}
     for name, value in expected.items():
         if counters.get(name) != value:
             errors.append(f"counter {name} reads {counters.get(name)}, expected {value}")
     late_chan = [r for r in records if r.kind == spec.SLV_LOG_LATE_CHAN]
     if [(r.alloc, r.slot) for r in late_chan] != [(0, 0)]:
         errors.append(f"late-channel records {late_chan}, expected one for allocation 0 of slot 0")
+    return errors, whole, partial
+
+
+@cocotb.test()
+async def irc_hold_strobe_mid_packet(dut):
+    trigger = spec.SLV_COV_BEATS + TRIGGER_TILE_BEAT
+    errors, _, partial = await strobe_in_long_packet(dut, SEED_STROBE_MID_PACKET, trigger)
+    if partial != [INTERRUPTED_PRB]:
+        errors.append(f"PRB {INTERRUPTED_PRB} should be the one taken in part at the due cycle, found {partial}")
+    report(errors)
+
+
+@cocotb.test()
+async def irc_hold_strobe_after_prb(dut):
+    errors, whole, _ = await strobe_in_long_packet(dut, SEED_STROBE_AFTER_PRB, IRC_PRB_BEATS - 1)
+    if INTERRUPTED_PRB not in whole:
+        errors.append(f"PRB {INTERRUPTED_PRB} should have been taken whole before the due cycle, whole {whole}")
     report(errors)
 
 
@@ -303,6 +318,10 @@ def run(testcase, seed):
 
 def test_irc_hold_strobe_mid_packet():
     run("irc_hold_strobe_mid_packet", SEED_STROBE_MID_PACKET)
+
+
+def test_irc_hold_strobe_after_prb():
+    run("irc_hold_strobe_after_prb", SEED_STROBE_AFTER_PRB)
 
 
 def test_irc_hold_strobe_after_last_beat():
