@@ -1,4 +1,5 @@
 from pathlib import Path
+from types import SimpleNamespace
 
 import cocotb
 import numpy as np
@@ -330,3 +331,105 @@ def test_irc_hold_strobe_after_last_beat():
 
 def test_plain_packet_across_strobe():
     run("plain_packet_across_strobe", SEED_PLAIN_ACROSS_STROBE)
+
+
+# the top model's commit hold alone, on hand-made logs
+
+def hold_timeline(allocs):
+    from test_top_model import Timeline
+
+    timeline = Timeline()
+    timeline.program(allocs)
+    return timeline
+
+
+def take(timeline, beats, skip=()):
+    """One beat per cycle from the timeline's next cycle, no beat in the cycles of `skip`."""
+    for beat in beats:
+        cycle = timeline.tick()
+        while cycle in skip:
+            cycle = timeline.tick()
+        beat.cycle = cycle
+        timeline.ch.append(beat)
+
+
+def irc_packet_beats(alloc, slot):
+    from tb.chan_source import ChannelSource
+
+    return ChannelSource.make_irc_packet(SimpleNamespace(packets=0), **Scenario(SEED_STROBE_MID_PACKET).irc_packet(
+        0, alloc, slot))
+
+
+def plain_packet_beats(alloc_index, alloc, slot):
+    from tb.chan_source import ChannelSource
+
+    return ChannelSource.make_packet(SimpleNamespace(packets=0), **Scenario(SEED_PLAIN_ACROSS_STROBE).packet(
+        alloc_index, alloc, slot))
+
+
+def test_model_hold_abandons_partly_taken_prb():
+    alloc = Allocation(0x7D0, 0, 4, layers=2, mod=QAM16, irc=True)
+    other = Allocation(0x7D1, 10, 1, layers=1, mod=QPSK)
+    timeline = hold_timeline([alloc, other])
+    beats = irc_packet_beats(alloc, 0)
+
+    # the commit becomes due after four beats of PRB 2, the last of them in the capture cycle,
+    # and no beat is taken in the due cycle
+    prb2 = 2 * IRC_PRB_BEATS
+    take(timeline, beats[:prb2 + 3])
+    strobe = timeline.strobe(slot=True)
+    due = strobe + COMMIT_DUE["strobe"]
+    take(timeline, beats[prb2 + 3:], skip={due})
+    take(timeline, plain_packet_beats(1, other, 1))
+    timeline.symbol(0)
+    model, _ = timeline.run()
+
+    assert not model.violations, model.violations
+    assert [(s.cycle, s.abandoned, s.written) for s in model.swaps] == [(due, 2, (0, 1))]
+    erased = sorted({t.tile // spec.SLV_TILES_PER_PRB for t in model.tiles if t.erase})
+    assert erased == [2, 3, 10]
+    assert all(t.irc for t in model.tiles if t.tile // spec.SLV_TILES_PER_PRB < 2)
+    assert model.counters["LATE_CHAN"] == 1 and model.counters["ERASED_TILE"] == 9
+    assert model.irc_counters == {"IRC_FLOOR": 0, "IRC_MISMATCH": 6, "COV_MISPLACED": 1}
+
+
+def test_model_hold_late_irc_start_does_not_release_abandoned_prb():
+    alloc = Allocation(0x7D2, 0, 2, layers=2, mod=QAM16, irc=True)
+    timeline = hold_timeline([alloc])
+    beats = irc_packet_beats(alloc, 0)
+    take(timeline, beats[:IRC_PRB_BEATS + 2])
+    strobe = timeline.strobe(slot=True)
+    timeline.tick(COMMIT_DUE["strobe"])
+    take(timeline, beats[IRC_PRB_BEATS + 2:])
+    take(timeline, irc_packet_beats(alloc, 0))
+    model, _ = timeline.run()
+    assert [s.cycle for s in model.swaps] == [strobe + COMMIT_DUE["strobe"]]
+    assert model.counters["LATE_CHAN"] == 2
+    assert model.irc_counters["COV_MISPLACED"] == 0
+
+
+def test_model_plain_beats_around_due_cycle():
+    alloc = Allocation(0x7D3, 0, 2, layers=2, mod=QAM16)
+    timeline = hold_timeline([alloc])
+    beats = plain_packet_beats(0, alloc, 0)
+
+    # beats in the capture cycle are written, the tile they leave split is not
+    take(timeline, beats[:9])
+    strobe = timeline.strobe(slot=True)
+    take(timeline, beats[9:10])
+    timeline.tick()
+    take(timeline, beats[10:])
+    timeline.symbol(0)
+    model, _ = timeline.run()
+    assert beats[9].cycle == strobe + 1 and beats[10].cycle == strobe + COMMIT_DUE["strobe"] + 1
+    assert not model.violations, model.violations
+    assert [t.erase for t in model.tiles] == [False, False, True, True, True, True]
+    assert model.counters["LATE_CHAN"] == 1
+
+    # a beat taken in the due cycle breaks the rule
+    timeline = hold_timeline([alloc])
+    take(timeline, beats[:9])
+    strobe = timeline.strobe(slot=True)
+    take(timeline, beats[9:])
+    model, _ = timeline.run()
+    assert model.violations == [f"channel beat taken in cycle {strobe + 2}, in which the commit is due"]
