@@ -245,6 +245,10 @@ async def irc_hold_strobe_after_last_beat(dut):
                     due, commit, None if commit is None else commit - due, late_packet[0].cycle)
     cocotb.log.info("measured: counters %s, model swap %s", counters, board.model.swaps[:1])
 
+    # the last PRB is still being whitened at the due cycle, else the case was missed
+    if commit is not None and commit == due:
+        errors.append(f"the commit was not held (due and taken in cycle {due}), so the hold by whole PRBs was missed")
+
     # every PRB written and detected
     for prb in range(whitened.prb_count):
         if outcome.get(prb) != {(False, True)}:
