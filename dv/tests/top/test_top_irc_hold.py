@@ -1,3 +1,4 @@
+from dataclasses import replace
 from pathlib import Path
 from types import SimpleNamespace
 
@@ -140,20 +141,28 @@ def report(errors):
     assert not errors, f"{len(errors)} failures, first: {errors[0]}"
 
 
-async def strobe_in_long_packet(dut, seed, trigger_beat):
-    """Slot strobe placed by beat `trigger_beat` of PRB INTERRUPTED_PRB of a long IRC packet."""
+async def strobe_in_long_packet(dut, seed, trigger_beat, late_irc_packet):
+    """Slot strobe placed by beat `trigger_beat` of PRB INTERRUPTED_PRB of a long IRC packet.
+
+    The next packet is a late IRC packet, whose start beat the admission drops, so that an
+    abandoned PRB stays in the covariance unit, or else a packet for slot 1, whose start lets
+    it leave as a dropped PRB.
+    """
     env, scenario = await bring_up(dut, seed)
     long = Allocation(0x7A0, 10, 20, layers=2, mod=QAM16, irc=True)
     plain = Allocation(0x7A1, 40, 2, layers=4, mod=QPSK)
     table = [long, plain]
     errors = []
 
-    # the long packet for slot 0 after a plain one, then a packet for slot 1, whose start lets
-    # an abandoned PRB leave the covariance unit as a dropped PRB
+    # the long packet for slot 0 after a plain one, then the next packet
     await env.apb.program_slot(table)
     env.ch.send_packet(**scenario.packet(1, plain, 0))
     beats = env.ch.send_irc_packet(**scenario.irc_packet(0, long, 0))
-    env.ch.send_packet(**scenario.packet(1, plain, 1))
+    if late_irc_packet:
+        env.ch.send_irc_packet(**scenario.irc_packet(0, replace(long, prb_count=2), 0, covariance=other_covariance))
+    else:
+        env.ch.send_packet(**scenario.packet(1, plain, 1))
+    late_packets = 1 + int(late_irc_packet)
     send_symbol(env, scenario, table, 0, 0)
     strobe = await strobe_after(env, irc_prb_sections(beats)[INTERRUPTED_PRB][trigger_beat])
     await env.re.wait_idle(40000)
@@ -186,20 +195,24 @@ async def strobe_in_long_packet(dut, seed, trigger_beat):
 
     # counters and the event of the late packet
     lost = spec.SLV_TILES_PER_PRB * (long.prb_count - len(whole))
-    expected = {"LATE_CHAN": 1, "ERASED_TILE": lost, "IRC_MISMATCH": lost, "COV_MISPLACED": len(partial)}
+    misplaced = 0 if late_irc_packet else len(partial)
+    expected = {"LATE_CHAN": late_packets, "ERASED_TILE": lost, "IRC_MISMATCH": lost, "COV_MISPLACED": misplaced}
     for name, value in expected.items():
         if counters.get(name) != value:
             errors.append(f"counter {name} reads {counters.get(name)}, expected {value}")
-    late_chan = [r for r in records if r.kind == spec.SLV_LOG_LATE_CHAN]
-    if [(r.alloc, r.slot) for r in late_chan] != [(0, 0)]:
-        errors.append(f"late-channel records {late_chan}, expected one for allocation 0 of slot 0")
+    # the log overflows with the erased tiles' records, so the model decides which ones it keeps
+    late_chan = [(c.alloc, c.slot) for c in board.model.conditions if c.kind == spec.SLV_LOG_LATE_CHAN]
+    if late_chan != [(0, 0)] * late_packets:
+        errors.append(f"late-channel events {late_chan}, expected {late_packets} for allocation 0 of slot 0")
+    if not any(r.kind == spec.SLV_LOG_LATE_CHAN for r in records):
+        errors.append("no late-channel record in the event log")
     return errors, whole, partial
 
 
 @cocotb.test()
 async def irc_hold_strobe_mid_packet(dut):
     trigger = spec.SLV_COV_BEATS + TRIGGER_TILE_BEAT
-    errors, _, partial = await strobe_in_long_packet(dut, SEED_STROBE_MID_PACKET, trigger)
+    errors, _, partial = await strobe_in_long_packet(dut, SEED_STROBE_MID_PACKET, trigger, late_irc_packet=True)
     if partial != [INTERRUPTED_PRB]:
         errors.append(f"PRB {INTERRUPTED_PRB} should be the one taken in part at the due cycle, found {partial}")
     report(errors)
@@ -207,7 +220,8 @@ async def irc_hold_strobe_mid_packet(dut):
 
 @cocotb.test()
 async def irc_hold_strobe_after_prb(dut):
-    errors, whole, _ = await strobe_in_long_packet(dut, SEED_STROBE_AFTER_PRB, IRC_PRB_BEATS - 1)
+    errors, whole, _ = await strobe_in_long_packet(dut, SEED_STROBE_AFTER_PRB, IRC_PRB_BEATS - 1,
+                                                   late_irc_packet=False)
     if INTERRUPTED_PRB not in whole:
         errors.append(f"PRB {INTERRUPTED_PRB} should have been taken whole before the due cycle, whole {whole}")
     report(errors)
