@@ -37,6 +37,7 @@ SEED_IRC_FIRST_TILE = 3517
 SEED_IRC_PAST_272 = 3518
 SEED_IRC_SECOND_BEAT = 3519
 SEED_IRC_TILE_INDEX = 3520
+SEED_IRC_RANK_ONE = 3521
 
 CLOCK_PS = 2714
 PRB_CYCLES = IRC_INC["SLV_IRC_PRB_CYCLES"]
@@ -47,6 +48,10 @@ TILE_MASK = (1 << spec.SLV_TILE_W) - 1
 
 # whitening error bounds of the chapter, by the upper end of the interference band in dB
 WHITENING_BOUND = {10: 2.0 ** -9, 20: 2.0 ** -7, 30: 2.0 ** -5}
+
+# rank-1 interferers (generator seed, sample power on each antenna) whose floored pivots take the
+# window of a scale_V past the accumulator width
+RANK_ONE_INTERFERERS = ((105, 2.0 ** 15), (148, 40000.0), (163, 50000.0))
 
 
 def user_word(alloc, first_tile, nvar, sop=False, cov=False, cexp=0):
@@ -470,6 +475,26 @@ async def degenerate_covariances(dut):
     expected, _ = await send_and_check(bench, beats, "degenerate_covariances",
                                        cases=[f"{p.note}: cov {p.cov} cexp {p.cexp}" for p in prbs])
     assert expected.floored >= 8
+
+
+@cocotb.test()
+async def rank_one_full_power(dut):
+    """Rank-1 covariances near full sample power with noise variance code 1, W bit-exact."""
+    bench = IrcBench(dut, SEED_IRC_RANK_ONE)
+    await bench.start()
+    rng = bench.rng
+    prbs = []
+    for seed, power in RANK_ONE_INTERFERERS:
+        np_rng = np.random.default_rng(seed)
+        g = np_rng.standard_normal((4, 1)) + 1j * np_rng.standard_normal((4, 1))
+        g /= np.sqrt(np.mean(np.abs(g) ** 2))
+        cov, cexp = irc_model.covariance_codes(power * g @ g.conj().T)
+        prbs.append(PrbSpec(cov, cexp, [random_rows(rng) for _ in range(3)], f"rank 1, seed {seed}, power {power}"))
+    beats = irc_packet(4, 90, 1, prbs)
+    bench.set_loading(0, 0)
+    expected, _ = await send_and_check(bench, beats, "rank_one_full_power",
+                                       cases=[f"{p.note}: cov {p.cov} cexp {p.cexp}" for p in prbs])
+    assert len(expected.writes) == len(prbs)
 
 
 @cocotb.test()
@@ -1021,7 +1046,10 @@ def irc_sources():
 COCOTB_TESTS = re.findall(r"^@cocotb\.test\(\)\nasync def (\w+)", Path(__file__).read_text(), re.MULTILINE)
 
 # cocotb tests that fail against the unit, with the reason
-EXPECTED_FAILURES = {}
+EXPECTED_FAILURES = {
+    "rank_one_full_power": "the window of scale_V is shifted left in 44 bits and wraps before its saturation "
+                           "when a floored pivot has k = -16 or -17",
+}
 
 
 @pytest.mark.parametrize("testcase", [
