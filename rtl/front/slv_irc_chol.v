@@ -77,6 +77,11 @@ module slv_irc_chol (
   localparam [ACC_W-1:0] ACC_ONE = 1;
   localparam [V_W-1:0] V_MAX = {1'b0, {(V_W - 1) {1'b1}}};
 
+  // rounding and saturation work two bits wider than the accumulators, because a pivot at a
+  // small floor shifts the window of a scale left by up to two bits
+  localparam WIDE_W = ACC_W + 2;
+  localparam [WIDE_W-1:0] WIDE_ONE = 1;
+
   // shift helpers, left for a nonnegative amount and right for a negative one
   function [ACC_W-1:0] shift_floor;
     input [ACC_W-1:0] value;
@@ -91,26 +96,26 @@ module slv_irc_chol (
   endfunction
 
   // round half up into a narrower word for a positive amount, exact for the rest
-  function [ACC_W-1:0] shift_round_right;
-    input [ACC_W-1:0] value;
+  function [WIDE_W-1:0] shift_round_right;
+    input [WIDE_W-1:0] value;
     input [SH_W-1:0] amount;
-    reg [ACC_W-1:0] partial;
+    reg [WIDE_W-1:0] partial;
     begin
       if (amount[SH_W-1] || amount == {SH_W{1'b0}}) begin
         shift_round_right = value << (~amount + 1'b1);
       end else begin
         partial = $signed(value) >>> (amount - 1'b1);
-        shift_round_right = $signed(partial + ACC_ONE) >>> 1;
+        shift_round_right = $signed(partial + WIDE_ONE) >>> 1;
       end
     end
   endfunction
 
-  function [ACC_W-1:0] saturate;
-    input [ACC_W-1:0] value;
+  function [WIDE_W-1:0] saturate;
+    input [WIDE_W-1:0] value;
     input integer width;
-    reg [ACC_W-1:0] high;
+    reg [WIDE_W-1:0] high;
     begin
-      high = (ACC_ONE << (width - 1)) - 1'b1;
+      high = (WIDE_ONE << (width - 1)) - 1'b1;
       if ($signed(value) > $signed(high)) begin
         saturate = high;
       end else if ($signed(value) < $signed(~high)) begin
@@ -303,14 +308,14 @@ module slv_irc_chol (
   wire [SH_W-1:0] chol_rs_k_row_s6 = {
     {(SH_W - K_W) {chol_k_q[chol_rs_row_s6][K_W-1]}}, chol_k_q[chol_rs_row_s6]
   };
-  wire [ACC_W-1:0] chol_rs_vdiag_s6 = shift_round_right(
-      {{(ACC_W - Y_W) {1'b0}}, chol_y_q[chol_rs_row_s6]}, chol_rs_k_row_s6 + chol_t_q + VDIAG_BASE
+  wire [WIDE_W-1:0] chol_rs_vdiag_s6 = shift_round_right(
+      {{(WIDE_W - Y_W) {1'b0}}, chol_y_q[chol_rs_row_s6]}, chol_rs_k_row_s6 + chol_t_q + VDIAG_BASE
   );
 
   always @(posedge clk) begin
     if (chol_rs_valid_s6) begin
       chol_vd_q[chol_rs_row_s6] <=
-          ($signed(chol_rs_vdiag_s6) > $signed({{(ACC_W - V_W) {1'b0}}, V_MAX})) ? V_MAX :
+          ($signed(chol_rs_vdiag_s6) > $signed({{(WIDE_W - V_W) {1'b0}}, V_MAX})) ? V_MAX :
           chol_rs_vdiag_s6[V_W-1:0];
     end
   end
@@ -372,16 +377,20 @@ module slv_irc_chol (
   };
   wire [K_W-1:0] chol_cu_win_base_s0 = chol_cu_vscale_s0 ? VWIN_BASE : LWIN_BASE;
   wire [SH_W-1:0] chol_cu_win_sh_s0 = chol_cu_k_s0 + {{(SH_W - K_W) {1'b0}}, chol_cu_win_base_s0};
-  wire [ACC_W-1:0] chol_cu_win_re_s0 = shift_round_right(chol_cu_re_a_s0, chol_cu_win_sh_s0);
-  wire [ACC_W-1:0] chol_cu_win_im_s0 = shift_round_right(chol_cu_im_a_s0, chol_cu_win_sh_s0);
+  wire [WIDE_W-1:0] chol_cu_win_re_s0 = shift_round_right(
+      {{(WIDE_W - ACC_W) {chol_cu_re_a_s0[ACC_W-1]}}, chol_cu_re_a_s0}, chol_cu_win_sh_s0
+  );
+  wire [WIDE_W-1:0] chol_cu_win_im_s0 = shift_round_right(
+      {{(WIDE_W - ACC_W) {chol_cu_im_a_s0[ACC_W-1]}}, chol_cu_im_a_s0}, chol_cu_win_sh_s0
+  );
   // the window fits A_W bits after saturation
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ACC_W-1:0] chol_cu_sat_re_s0 = chol_cu_vscale_s0 ? saturate(
+  wire [WIDE_W-1:0] chol_cu_sat_re_s0 = chol_cu_vscale_s0 ? saturate(
       chol_cu_win_re_s0, VWIN_W
   ) : saturate(
       chol_cu_win_re_s0, LWIN_W
   );
-  wire [ACC_W-1:0] chol_cu_sat_im_s0 = chol_cu_vscale_s0 ? saturate(
+  wire [WIDE_W-1:0] chol_cu_sat_im_s0 = chol_cu_vscale_s0 ? saturate(
       chol_cu_win_im_s0, VWIN_W
   ) : saturate(
       chol_cu_win_im_s0, LWIN_W
@@ -505,10 +514,10 @@ module slv_irc_chol (
   wire [P_W-1:0] chol_cu_vout_im_s2 = $signed(
       chol_cu_ir_s2 + (1 << (VOUT_SHIFT - 1))
   ) >>> VOUT_SHIFT;
-  wire [ACC_W-1:0] chol_cu_lsat_re_s2 = saturate(chol_cu_lout_re_s2[ACC_W-1:0], L_W);
-  wire [ACC_W-1:0] chol_cu_lsat_im_s2 = saturate(chol_cu_lout_im_s2[ACC_W-1:0], L_W);
-  wire [ACC_W-1:0] chol_cu_vsat_re_s2 = saturate(chol_cu_vout_re_s2[ACC_W-1:0], V_W);
-  wire [ACC_W-1:0] chol_cu_vsat_im_s2 = saturate(chol_cu_vout_im_s2[ACC_W-1:0], V_W);
+  wire [WIDE_W-1:0] chol_cu_lsat_re_s2 = saturate(chol_cu_lout_re_s2[WIDE_W-1:0], L_W);
+  wire [WIDE_W-1:0] chol_cu_lsat_im_s2 = saturate(chol_cu_lout_im_s2[WIDE_W-1:0], L_W);
+  wire [WIDE_W-1:0] chol_cu_vsat_re_s2 = saturate(chol_cu_vout_re_s2[WIDE_W-1:0], V_W);
+  wire [WIDE_W-1:0] chol_cu_vsat_im_s2 = saturate(chol_cu_vout_im_s2[WIDE_W-1:0], V_W);
   /* verilator lint_on UNUSEDSIGNAL */
 
   // a diagonal entry takes its update a cycle later, so the squares are summed first
@@ -581,22 +590,22 @@ module slv_irc_chol (
   end
 
   // stored w, rounded from v
-  reg     [ACC_W-1:0] chol_w_round;
-  integer             value_idx;
+  reg     [WIDE_W-1:0] chol_w_round;
+  integer              value_idx;
 
   always @(*) begin
     chol_wm = {SLV_WM_FLAT_W{1'b0}};
     for (value_idx = 0; value_idx < SLV_MAT_VALUES; value_idx = value_idx + 1) begin
       if (value_idx < SLV_MAT_DIAG) begin
-        chol_w_round = {{(ACC_W - V_W) {1'b0}}, chol_vd_q[value_idx]};
+        chol_w_round = {{(WIDE_W - V_W) {1'b0}}, chol_vd_q[value_idx]};
       end else if (value_idx % 2 == 0) begin
         chol_w_round = {
-          {(ACC_W - V_W) {chol_vr_q[(value_idx-SLV_MAT_DIAG)/2][V_W-1]}},
+          {(WIDE_W - V_W) {chol_vr_q[(value_idx-SLV_MAT_DIAG)/2][V_W-1]}},
           chol_vr_q[(value_idx-SLV_MAT_DIAG)/2]
         };
       end else begin
         chol_w_round = {
-          {(ACC_W - V_W) {chol_vi_q[(value_idx-SLV_MAT_DIAG)/2][V_W-1]}},
+          {(WIDE_W - V_W) {chol_vi_q[(value_idx-SLV_MAT_DIAG)/2][V_W-1]}},
           chol_vi_q[(value_idx-SLV_MAT_DIAG)/2]
         };
       end

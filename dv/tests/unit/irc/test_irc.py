@@ -1046,10 +1046,7 @@ def irc_sources():
 COCOTB_TESTS = re.findall(r"^@cocotb\.test\(\)\nasync def (\w+)", Path(__file__).read_text(), re.MULTILINE)
 
 # cocotb tests that fail against the unit, with the reason
-EXPECTED_FAILURES = {
-    "rank_one_full_power": "the window of scale_V is shifted left in 44 bits and wraps before its saturation "
-                           "when a floored pivot has k = -16 or -17",
-}
+EXPECTED_FAILURES = {}
 
 
 @pytest.mark.parametrize("testcase", [

@@ -97,10 +97,7 @@ async def engine_any_input(dut):
 
 
 # cocotb tests that fail against the engine, with the reason
-EXPECTED_FAILURES = {
-    "engine_any_input": "the window of scale_V is shifted left in 44 bits and wraps before its saturation when "
-                        "a floored pivot has k = -16 or -17",
-}
+EXPECTED_FAILURES = {}
 
 
 @pytest.mark.parametrize("testcase", [
