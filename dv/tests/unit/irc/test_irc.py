@@ -38,6 +38,7 @@ SEED_IRC_PAST_272 = 3518
 SEED_IRC_SECOND_BEAT = 3519
 SEED_IRC_TILE_INDEX = 3520
 SEED_IRC_RANK_ONE = 3521
+SEED_IRC_TLAST_FIRST_TILE = 3522
 
 CLOCK_PS = 2714
 PRB_CYCLES = IRC_INC["SLV_IRC_PRB_CYCLES"]
@@ -766,6 +767,18 @@ def stimulus_misplaced_second_beat(rng, nvar):
     return case
 
 
+def stimulus_tlast_on_first_tile_beat(rng, nvar):
+    a = framing_prbs(rng, nvar, 5)
+    case = Framing(writes=[10, 20, 40], dropped=2, emitted=5)
+    # tlast on the first tile beat of prb 11, whose factorization has started, then the next packet
+    case.add(Packet(0, 30, nvar).whole(a[0], 30).pair(a[1], 33).tiles(a[1], 33, 0, 1).done())
+    case.add(Packet(1, 60, nvar).whole(a[2], 60).done())
+    # the same on the first prb of a packet
+    case.add(Packet(2, 90, nvar).pair(a[3], 90).tiles(a[3], 90, 0, 1).done())
+    case.add(Packet(3, 120, nvar).whole(a[4], 120).done())
+    return case
+
+
 FRAMING_SEEDS = {
     "sop_in_covariance_run": SEED_IRC_SOP_IN_RUN,
     "covariance_runs": SEED_IRC_RUNS,
@@ -776,6 +789,7 @@ FRAMING_SEEDS = {
     "prb_past_272": SEED_IRC_PAST_272,
     "tile_index": SEED_IRC_TILE_INDEX,
     "misplaced_second_beat": SEED_IRC_SECOND_BEAT,
+    "tlast_on_first_tile_beat": SEED_IRC_TLAST_FIRST_TILE,
 }
 FRAMING_STIMULI = {name: globals()[f"stimulus_{name}"] for name in FRAMING_SEEDS}
 
@@ -794,9 +808,9 @@ def intended_entry(case, prb, alloc):
     return pack_entry(w.wm, w.e, alloc)
 
 
-async def run_framing(dut, name):
+async def run_framing(dut, name, in_gap=0.1):
     case = framing_case(name)
-    bench = IrcBench(dut, FRAMING_SEEDS[name], in_gap=0.1, out_stall=0.1)
+    bench = IrcBench(dut, FRAMING_SEEDS[name], in_gap=in_gap, out_stall=0.1)
     await bench.start()
     bench.set_loading(0, 0)
     case.check_model(model_of([(beat, 0, 0) for beat in case.beats]))
@@ -862,6 +876,12 @@ async def framing_misplaced_second_beat(dut):
     case, _, bench = await run_framing(dut, "misplaced_second_beat")
     for prb, entry in bench.writes:
         assert entry == intended_entry(case, case.prbs[prb - 10], int(prb == 14)), f"PRB {prb} holds another W"
+
+
+@cocotb.test()
+async def framing_tlast_on_first_tile_beat(dut):
+    """TLAST on a PRB's first tile beat after its pair, with the next packet's covariance beat in the next cycle."""
+    await run_framing(dut, "tlast_on_first_tile_beat", in_gap=0.0)
 
 
 @cocotb.test()
@@ -1046,7 +1066,11 @@ def irc_sources():
 COCOTB_TESTS = re.findall(r"^@cocotb\.test\(\)\nasync def (\w+)", Path(__file__).read_text(), re.MULTILINE)
 
 # cocotb tests that fail against the unit, with the reason
-EXPECTED_FAILURES = {}
+EXPECTED_FAILURES = {
+    "framing_tlast_on_first_tile_beat": "the checker's a_cov_stable stops the run on a covariance beat taken in the "
+                                        "cycle after the factorization starts, although the factorization has read "
+                                        "the covariance by the end of that cycle",
+}
 
 
 @pytest.mark.parametrize("testcase", [
