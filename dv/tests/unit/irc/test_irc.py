@@ -39,6 +39,7 @@ SEED_IRC_SECOND_BEAT = 3519
 SEED_IRC_TILE_INDEX = 3520
 SEED_IRC_RANK_ONE = 3521
 SEED_IRC_TLAST_FIRST_TILE = 3522
+SEED_IRC_DROP_BUDGET = 3523
 
 CLOCK_PS = 2714
 PRB_CYCLES = IRC_INC["SLV_IRC_PRB_CYCLES"]
@@ -968,6 +969,33 @@ async def prb_cycle_budget(dut):
 
 
 @cocotb.test()
+async def drop_after_start_budget(dut):
+    """A PRB cut by TLAST on its first tile beat, a one-beat packet at once: at most SLV_IRC_PRB_CYCLES stall cycles."""
+    bench = IrcBench(dut, SEED_IRC_DROP_BUDGET)
+    await bench.start()
+    rng = bench.rng
+    nvar = random_nvar(rng)
+    a = framing_prbs(rng, nvar, 3)
+    # the factorization of prb 10 starts with its first tile beat, which also ends the packet
+    cut = Packet(0, 30, nvar).pair(a[0], 30).tiles(a[0], 30, 0, 1).done()
+    # a packet of one covariance beat with tlast, which waits for prb 10's twelve beats to leave
+    lone = Packet(1, 60, nvar).cov(a[1], 0, 60).done()
+    good = Packet(2, 90, nvar).whole(a[2], 90).done()
+    bench.set_loading(0, 0)
+    await bench.run(cut + lone + good)
+    held = sum(1 for _, taken in bench.stalls if taken == len(cut))
+    dut._log.info(f"stall cycles of the one-beat packet behind the cut PRB: {held}")
+    failures = []
+    if held > PRB_CYCLES:
+        failures.append(f"drop_after_start_budget: the one-beat packet waits {held} cycles behind the cut PRB 10, "
+                        f"budget {PRB_CYCLES}")
+    expected = model_of([(beat, 0, 0) for beat in cut + lone + good])
+    compare(bench, expected, "drop_after_start_budget", failures)
+    assert [prb for prb, _ in expected.writes] == [30] and expected.misplaced == 2
+    report(failures, [f"PRB 10 cut on its first tile beat, then a one-beat packet for PRB 20, nvar {nvar}"])
+
+
+@cocotb.test()
 async def loading_changes_mid_packet(dut):
     """IRC_CTRL changes at random cycles; each PRB uses the value of its second covariance beat's handshake."""
     bench = IrcBench(dut, SEED_IRC_LOADING_CHANGE, in_gap=0.2, out_stall=0.2)
@@ -1067,6 +1095,9 @@ COCOTB_TESTS = re.findall(r"^@cocotb\.test\(\)\nasync def (\w+)", Path(__file__)
 
 # cocotb tests that fail against the unit, with the reason
 EXPECTED_FAILURES = {
+    "drop_after_start_budget": "the drain of a dropped PRB whose factorization has started waits for the result "
+                               "before its twelve beats leave, so the next beat waits 66 cycles against the budget "
+                               "of 64, and the checker's a_prb_budget stops the run",
     "framing_tlast_on_first_tile_beat": "the checker's a_cov_stable stops the run on a covariance beat taken in the "
                                         "cycle after the factorization starts, although the factorization has read "
                                         "the covariance by the end of that cycle",
