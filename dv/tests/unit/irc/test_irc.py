@@ -40,6 +40,7 @@ SEED_IRC_TILE_INDEX = 3520
 SEED_IRC_RANK_ONE = 3521
 SEED_IRC_TLAST_FIRST_TILE = 3522
 SEED_IRC_DROP_BUDGET = 3523
+SEED_IRC_NVAR_OF_START = 3524
 
 CLOCK_PS = 2714
 PRB_CYCLES = IRC_INC["SLV_IRC_PRB_CYCLES"]
@@ -996,6 +997,24 @@ async def drop_after_start_budget(dut):
 
 
 @cocotb.test()
+async def nvar_of_start_beat(dut):
+    """Every beat after the start of packet carries another noise variance: e and W follow the start beat's."""
+    bench = IrcBench(dut, SEED_IRC_NVAR_OF_START)
+    await bench.start()
+    rng = bench.rng
+    nvar, other = 1 << spec.SLV_NVAR_FRAC, 1 << (spec.SLV_NVAR_FRAC - 4)
+    prbs = framing_prbs(rng, nvar, 2)
+    beats = Packet(0, 30, nvar).whole(prbs[0], 30).whole(prbs[1], 33).done()
+    changed = Packet(0, 30, other).whole(prbs[0], 30).whole(prbs[1], 33).done()
+    for beat, source in zip(beats[1:], changed[1:]):
+        beat.user = source.user
+    bench.set_loading(0, 0)
+    expected, _ = await send_and_check(bench, beats, "nvar_of_start_beat",
+                                       cases=[f"nvar {nvar} on the start beat, {other} on the others"])
+    assert [unpack_entry(entry)[1] for _, entry in expected.writes] == [0, 0]
+
+
+@cocotb.test()
 async def loading_changes_mid_packet(dut):
     """IRC_CTRL changes at random cycles; each PRB uses the value of its second covariance beat's handshake."""
     bench = IrcBench(dut, SEED_IRC_LOADING_CHANGE, in_gap=0.2, out_stall=0.2)
@@ -1095,6 +1114,8 @@ COCOTB_TESTS = re.findall(r"^@cocotb\.test\(\)\nasync def (\w+)", Path(__file__)
 
 # cocotb tests that fail against the unit, with the reason
 EXPECTED_FAILURES = {
+    "nvar_of_start_beat": "the factorization takes the noise variance from the TUSER of the PRB's first tile beat, "
+                          "the model from the start of packet",
     "drop_after_start_budget": "the drain of a dropped PRB whose factorization has started waits for the result "
                                "before its twelve beats leave, so the next beat waits 66 cycles against the budget "
                                "of 64, and the checker's a_prb_budget stops the run",
