@@ -835,7 +835,7 @@ in ``test_irc_whiten.py`` and 14 in ``test_top_irc.py``.
      - ``chol_cu_dvalid_s3`` reset to 1
      - survived
    * - 49
-     - ``slv_irc.v:261``
+     - ``slv_irc.v:262``
      - a PRB's bad flag kept only while every later tile beat is wrong as
        well
      - killed by ``misplaced_covariance``

@@ -77,7 +77,6 @@ module slv_irc (
   wire irc_in_sop = irc_in_user[SLV_CU_SOP_LSB];
   wire irc_in_cov = irc_in_user[SLV_CU_COV_LSB];
   wire [SLV_TILE_W-1:0] irc_in_tile = irc_in_user[SLV_CU_TILE_LSB+:SLV_TILE_W];
-  wire [SLV_NVAR_W-1:0] irc_in_nvar = irc_in_user[SLV_CU_NVAR_LSB+:SLV_NVAR_W];
   wire [SLV_CEXP_W-1:0] irc_in_cexp = irc_in_user[SLV_CU_CEXP_LSB+:SLV_CEXP_W];
 
   // first prb of a packet, tile / 3 by a constant multiply that is exact below 1024
@@ -217,6 +216,8 @@ module slv_irc (
     end
   end
 
+  wire [SLV_NVAR_W-1:0] irc_pkt_nvar = irc_pkt_user_q[SLV_CU_NVAR_LSB+:SLV_NVAR_W];
+
   // first tile of the expected prb, and the beats discarded after a covariance beat that names
   // a prb already emitted
   always @(posedge clk or negedge rst_n) begin
@@ -331,7 +332,7 @@ module slv_irc (
       .chol_start     (irc_eng_start),
       .chol_cov       (irc_cov_q),
       .chol_cexp      (irc_cexp_q),
-      .chol_nvar      (irc_in_nvar),
+      .chol_nvar      (irc_pkt_nvar),
       .chol_load_en   (irc_load_en_q),
       .chol_load_shift(irc_load_shift_q),
       .chol_busy      (irc_eng_busy),

@@ -1114,8 +1114,6 @@ COCOTB_TESTS = re.findall(r"^@cocotb\.test\(\)\nasync def (\w+)", Path(__file__)
 
 # cocotb tests that fail against the unit, with the reason
 EXPECTED_FAILURES = {
-    "nvar_of_start_beat": "the factorization takes the noise variance from the TUSER of the PRB's first tile beat, "
-                          "the model from the start of packet",
     "drop_after_start_budget": "the drain of a dropped PRB whose factorization has started waits for the result "
                                "before its twelve beats leave, so the next beat waits 66 cycles against the budget "
                                "of 64, and the checker's a_prb_budget stops the run",
