@@ -831,7 +831,7 @@ in ``test_irc_whiten.py`` and 14 in ``test_top_irc.py``.
      - Fault
      - Result
    * - 48
-     - ``slv_irc_chol.v:530``
+     - ``slv_irc_chol.v:531``
      - ``chol_cu_dvalid_s3`` reset to 1
      - survived
    * - 49

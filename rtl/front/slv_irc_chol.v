@@ -72,7 +72,8 @@ module slv_irc_chol (
   localparam [1:0] KIND_SUM = 2'd1;
   localparam [1:0] KIND_LSCALE = 2'd2;
   localparam [1:0] KIND_VSCALE = 2'd3;
-  localparam LOAD_STEPS = 3;
+  localparam [1:0] LOAD_PLACE = 2'd0;
+  localparam [1:0] LOAD_ADD = 2'd1;
 
   localparam [ACC_W-1:0] ACC_ONE = 1;
   localparam [V_W-1:0] V_MAX = {1'b0, {(V_W - 1) {1'b1}}};
@@ -161,16 +162,16 @@ module slv_irc_chol (
     if (!rst_n) begin
       chol_busy        <= 1'b0;
       chol_load_q      <= 1'b0;
-      chol_load_step_q <= 2'd0;
+      chol_load_step_q <= LOAD_PLACE;
       chol_step_q      <= {STEP_W{1'b0}};
     end else if (chol_start) begin
       chol_busy        <= 1'b1;
       chol_load_q      <= 1'b1;
-      chol_load_step_q <= 2'd0;
+      chol_load_step_q <= LOAD_PLACE;
       chol_step_q      <= {STEP_W{1'b0}};
     end else if (chol_load_q) begin
       chol_load_step_q <= chol_load_step_q + 1'b1;
-      chol_load_q      <= (chol_load_step_q != LOAD_STEPS - 2);
+      chol_load_q      <= (chol_load_step_q != LOAD_ADD);
     end else if (chol_busy) begin
       chol_step_q <= chol_step_q + 1'b1;
       chol_busy   <= !sched_done;
@@ -236,8 +237,8 @@ module slv_irc_chol (
   ) : shift_floor(
       chol_nvar_acc, chol_floor_sh_q
   );
-  wire chol_acc_place = chol_load_q && (chol_load_step_q == 2'd0);
-  wire chol_acc_load = chol_load_q && (chol_load_step_q == 2'd1);
+  wire chol_acc_place = chol_load_q && (chol_load_step_q == LOAD_PLACE);
+  wire chol_acc_load = chol_load_q && (chol_load_step_q == LOAD_ADD);
 
   reg [ACC_W-1:0] chol_floor_q;
   reg [ACC_W-1:0] chol_load_value_q;

@@ -40,8 +40,8 @@ module slv_irc_whiten #(
 
   // stage a: the beat, and the prb's matrix loaded with its first re
   reg                     wh_valid_a;
-  reg [      TAG_W-1:0]   wh_tag_a;
-  reg [  SLV_VEC_W-1:0]   wh_y_a;
+  reg [        TAG_W-1:0] wh_tag_a;
+  reg [    SLV_VEC_W-1:0] wh_y_a;
   reg                     wh_en_a;
   reg [SLV_WM_FLAT_W-1:0] wh_wm_a;
 
@@ -89,17 +89,17 @@ module slv_irc_whiten #(
 
   // stage b: the products, four per lower entry and two per diagonal entry, lower entry (row, col)
   // being pair row * (row - 1) / 2 + col
-  reg                     wh_valid_b;
-  reg [      TAG_W-1:0]   wh_tag_b;
-  reg [  SLV_VEC_W-1:0]   wh_y_b;
-  reg                     wh_en_b;
-  reg signed [PROD_W-1:0] wh_diag_re_b[0:SLV_NUM_ANT-1];
-  reg signed [PROD_W-1:0] wh_diag_im_b[0:SLV_NUM_ANT-1];
-  reg signed [PROD_W-1:0] wh_rr_b[0:SLV_MAT_LOWER-1];
-  reg signed [PROD_W-1:0] wh_ii_b[0:SLV_MAT_LOWER-1];
-  reg signed [PROD_W-1:0] wh_ri_b[0:SLV_MAT_LOWER-1];
-  reg signed [PROD_W-1:0] wh_ir_b[0:SLV_MAT_LOWER-1];
-  wire [SLV_VEC_W-1:0] wh_white;
+  reg                        wh_valid_b;
+  reg        [    TAG_W-1:0] wh_tag_b;
+  reg        [SLV_VEC_W-1:0] wh_y_b;
+  reg                        wh_en_b;
+  reg signed [   PROD_W-1:0] wh_diag_re_b[  0:SLV_NUM_ANT-1];
+  reg signed [   PROD_W-1:0] wh_diag_im_b[  0:SLV_NUM_ANT-1];
+  reg signed [   PROD_W-1:0] wh_rr_b     [0:SLV_MAT_LOWER-1];
+  reg signed [   PROD_W-1:0] wh_ii_b     [0:SLV_MAT_LOWER-1];
+  reg signed [   PROD_W-1:0] wh_ri_b     [0:SLV_MAT_LOWER-1];
+  reg signed [   PROD_W-1:0] wh_ir_b     [0:SLV_MAT_LOWER-1];
+  wire       [SLV_VEC_W-1:0] wh_white;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
