@@ -635,6 +635,15 @@ the pytest case ``test_irc[<test>]``.
      - zero covariance, rank 1, 2 and 3 without noise, a negative diagonal
        entry, an indefinite matrix, and a zero covariance with nvar 0
      - pass
+   * - ``rank_one_full_power``
+     - three rank-1 covariances near full sample power with the noise
+       variance code 1, whose floored pivots shift the window of ``scale_V``
+       left by up to two bits
+     - pass
+   * - ``nvar_of_start_beat``
+     - every beat after the start of packet with a noise variance 16 times
+       smaller than the start beat's, W and e of the start beat's
+     - pass
    * - ``loading_on_and_off``
      - four random covariances and a zero one with loading off and with
        ``m`` = 0, 4 and 15
@@ -686,6 +695,12 @@ the pytest case ``test_irc[<test>]``.
        13, then a packet of another allocation on PRB 14, each written W
        compared with that of the PRB's own covariance
      - pass
+   * - ``framing_tlast_on_first_tile_beat``
+     - TLAST on the first tile beat of a PRB with its pair, in the middle and
+       at the start of a packet, the next packet's first beat in the next
+       cycle
+     - expected failure: the checker's ``a_cov_stable`` stops the run,
+       although the output matches the transaction model
    * - ``random_backpressure``
      - ten packets, plain and IRC, with full-scale channel codes in 30% of
        the PRBs, 50% source pauses and 60% sink pauses
@@ -698,6 +713,11 @@ the pytest case ``test_irc[<test>]``.
      - sixteen PRBs back to back with the sink always ready, at most
        ``SLV_IRC_PRB_CYCLES`` cycles of ``irc_in_ready`` low per PRB
      - pass, 52 cycles per PRB, 1,066 cycles for 16 PRBs
+   * - ``drop_after_start_budget``
+     - a packet of one covariance beat with TLAST straight behind a PRB cut
+       by TLAST on its first tile beat, at most ``SLV_IRC_PRB_CYCLES``
+       cycles of ``irc_in_ready`` low
+     - expected failure: held 66 cycles, and ``a_prb_budget`` stops the run
    * - ``loading_changes_mid_packet``
      - twelve PRBs while IRC_CTRL is rewritten at random in 5% of the cycles,
        each PRB whitened with the value at its second covariance beat
@@ -711,6 +731,11 @@ the pytest case ``test_irc[<test>]``.
        valid and sink always ready, its first beat held at most
        ``SLV_IRC_PRB_CYCLES`` cycles
      - pass, held 62 cycles
+   * - ``engine_any_input`` (``test_irc_chol.py``)
+     - 4,000 factorizations of ``slv_irc_chol`` alone, with codes, exponents,
+       noise variances and loading drawn from the whole of their formats, W,
+       e and the floored pivots compared with the model
+     - pass
    * - ``test_frame_model_plain_clears``, ``test_frame_model_misplaced_counts``,
        ``test_frame_model_framing_cases``
      - the transaction model's clears and drop counts on fixed packets, and
