@@ -296,6 +296,15 @@ each tile. The whitening store holds eight ``fakeram7_256x256`` macros
 from the beat counter of the drain (``irc_issue_q``) into the first product
 stage of the column unit. None of the four was built for speed.
 
+The factorization's scale window was later made two bits wider and its noise
+variance taken from the packet's start beat. On that RTL ``slv_irc`` has
+45,951 cells, +26 ps by the layout estimate and -100 ps before repair, with
+its latest path from the load step of the factorization into a diagonal
+accumulator (``chol_diag_q``), and ``slv_chan_store`` has 61,455 cells, +4 ps
+and -496 ps on the same kind of path. The RTL before the change gave 45,646
+cells and +105 ps, and 63,041 cells and +0.1 ps, in the same runs. Neither
+was laid out again.
+
 .. list-table:: Latest path of the layout estimate
    :header-rows: 1
 
