@@ -112,7 +112,7 @@ runs `make ci`: `lint`, the tests with coverage on (`test-coverage`), `elab`,
 | Interference rejection, full band and four symbols with the sink ready 80% of cycles | 11,099 cycles, every deadline met with a smallest margin of 84 cycles | at most 11,200, no deadline missed | `make test` (`test_accept_irc.py`) |
 | Interference rejection, raw BER over the whitened reference, two layers and two interferers 10, 20 and 30 dB above the noise, three SNRs each | 16-QAM 1.010 to 1.118, 64-QAM 1.011 to 1.172 but 1.318 at 30 dB, 256-QAM 1.038 to 1.219 but 1.275 at 30 dB; without IRC the same vectors give a raw BER of 0.030 to 0.457 | at most 1.25 | `make test` (`test_accept_irc.py`) |
 | Interference rejection with R = nvar I against the plain path, 16/64/256-QAM | mean LLR difference 0.21 / 0.29 / 1.50, above 2 in 0.42% / 3.14% / 12.4%, opposite signs 0 / 0 / 0.25% | at most 1 / 2 / 3, 3% / 8% / 20%, 0.5% (Covariance unit chapter) | `make test` (`test_accept_irc.py`) |
-| Synthesis of `slv_irc`, slow corner, 2.713 ns | 45,646 cells, +105 ps by the layout estimate | no negative slack | `make synth SYNTH_TOP=slv_irc` |
+| Synthesis of `slv_irc`, slow corner, 2.713 ns | 45,951 cells, +26 ps by the layout estimate, with the wider scale window of the factorization (45,646 cells and +105 ps before it) | no negative slack | `make synth SYNTH_TOP=slv_irc` |
 | Synthesis of `slv_qr`, slow corner, 2.713 ns | 1,075,063 cells, +49 ps by the layout estimate | no negative slack, 650,000 cells | `make synth SYNTH_TOP=slv_qr` |
 | Synthesis of `slv_top`, slow corner, 2.713 ns | 5,319,342 cells, +6 ps by the layout estimate, with interference rejection | no negative slack | `make synth` |
 | Line and branch coverage of the RTL over the whole suite | 96.5% of lines, 96.5% of branches (the lines of constant functions, which run only at elaboration, count as missed), 75 of the 77 cover points of `slv_cover_chk.sv` reached and the other two excluded with their reason (known issues) | at least 90% each, every point | `make test-coverage`, `make coverage` |
