@@ -701,6 +701,12 @@ the pytest case ``test_irc[<test>]``.
        cycle
      - expected failure: the checker's ``a_cov_stable`` stops the run,
        although the output matches the transaction model
+   * - ``framing_random_damage``
+     - thirty packets, a quarter of them plain, the IRC ones with PRBs whole
+       or with a run of one, a short run of tile beats, a pair naming another
+       PRB, beat 1 among the tile beats, no pair, a run of three, a wrong tile
+       index, an open end or an early TLAST, 20% pauses on each side
+     - pass
    * - ``random_backpressure``
      - ten packets, plain and IRC, with full-scale channel codes in 30% of
        the PRBs, 50% source pauses and 60% sink pauses

@@ -41,6 +41,7 @@ SEED_IRC_RANK_ONE = 3521
 SEED_IRC_TLAST_FIRST_TILE = 3522
 SEED_IRC_DROP_BUDGET = 3523
 SEED_IRC_NVAR_OF_START = 3524
+SEED_IRC_RANDOM_DAMAGE = 3525
 
 CLOCK_PS = 2714
 PRB_CYCLES = IRC_INC["SLV_IRC_PRB_CYCLES"]
@@ -884,6 +885,56 @@ async def framing_misplaced_second_beat(dut):
 async def framing_tlast_on_first_tile_beat(dut):
     """TLAST on a PRB's first tile beat after its pair, with the next packet's covariance beat in the next cycle."""
     await run_framing(dut, "tlast_on_first_tile_beat", in_gap=0.0)
+
+
+def damaged_packet(rng, alloc):
+    """An IRC packet of one to four PRBs, each whole or with one kind of damage of section Damaged packets."""
+    nvar = random_nvar(rng)
+    first = rng.choice([3 * rng.randrange(0, 272)] * 3 + [3 * rng.randrange(0, 272) + 1, 810, 816, 1017, 1020])
+    packet = Packet(alloc, first, nvar)
+    for k in range(rng.randrange(1, 5)):
+        prb = random_prb(rng, nvar)
+        named = first + TILES_PER_PRB * k
+        damage = rng.randrange(8)
+        if damage == 0:
+            packet.cov(prb, 0, named).tiles(prb, named, 0, rng.randrange(0, PRB_BEATS + 2))
+        elif damage == 1:
+            packet.pair(prb, named).tiles(prb, named, 0, rng.randrange(0, PRB_BEATS))
+        elif damage == 2:
+            packet.pair(prb, named + rng.choice([-6, -3, 1, 2, 3, 6])).tiles(prb, named)
+        elif damage == 3:
+            cut = rng.randrange(1, PRB_BEATS)
+            packet.cov(prb, 0, named).tiles(prb, named, 0, cut).cov(prb, 1, named).tiles(prb, named, cut)
+        elif damage == 4:
+            packet.tiles(prb, named, 0, rng.randrange(1, PRB_BEATS + 2))
+        elif damage == 5:
+            packet.pair(prb, named).cov(prb, 0, named).tiles(prb, named)
+        elif damage == 6:
+            packet.whole(prb, named)
+            packet.beats[-rng.randrange(1, PRB_BEATS + 1)].user = user_word(alloc, rng.randrange(1024), nvar)
+        else:
+            packet.whole(prb, named)
+    beats = packet.done(open_end=rng.random() < 0.15)
+    if beats[-1].last and len(beats) > 2 and rng.random() < 0.2:
+        beats = beats[:rng.randrange(1, len(beats))]
+        beats[-1].last = True
+    return beats
+
+
+@cocotb.test()
+async def framing_random_damage(dut):
+    """Thirty packets, plain and IRC, the IRC ones with random damage of every kind, against the transaction model."""
+    bench = IrcBench(dut, SEED_IRC_RANDOM_DAMAGE, in_gap=0.2, out_stall=0.2)
+    await bench.start()
+    rng = bench.rng
+    beats = []
+    for packet in range(30):
+        if rng.random() < 0.25:
+            beats += plain_packet(rng, packet % 16, rng.randrange(0, 830), rng.randrange(1, 5), random_nvar(rng))
+        else:
+            beats += damaged_packet(rng, packet % 16)
+    bench.set_loading(1, 4)
+    await send_and_check(bench, beats, "framing_random_damage")
 
 
 @cocotb.test()
