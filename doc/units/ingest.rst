@@ -357,7 +357,9 @@ completing beat is offered, that the descriptor and ``ing_tile_y`` hold
 between issues, and that ``ing_commit_ok`` is only high between symbols.
 
 The testbench drives the port with an AXI-Stream source and stands in for
-the timing controller, the channel store and the dispatcher. A transaction
+the timing controller, the channel store, the whitening store and the
+dispatcher. The whitening store's stand-in answers each read one cycle later
+and drives random entries in the cycles after no read. A transaction
 model written from the specification predicts every issued descriptor, the
 vectors and the event counts from the beat stream. In every cycle the
 testbench also checks that TREADY is low only for a first beat or a
@@ -401,4 +403,12 @@ completing beat, and that a commit is taken only with ``ing_commit_ok``.
      - pass
    * - ``full_band_rate``
      - 819 tiles at exactly 8-cycle spacing
+     - pass
+   * - ``irc_tile_check``
+     - three symbols with IRC allocations at PRBs 0 to 9, 20 to 29 and 263
+       to 272 around a plain one, a missing entry, entries of another
+       allocation, entries in the plain allocation and outside every
+       allocation, 10% source pauses and 20% dispatcher stalls; each tile's
+       erase bit, IRC bit, exponent, reciprocal and whitened vectors against
+       the transaction model and ``irc_model``, and the mismatch events
      - pass

@@ -43,6 +43,7 @@ ENTRY_FIELDS = {
     "mod": ("SLV_AE_MOD_LSB", P["SLV_MOD_W"]),
     "scale": ("SLV_AE_SCALE_LSB", P["SLV_SCALE_W"]),
     "deadline": ("SLV_AE_DEADLINE_LSB", P["SLV_DEADLINE_W"]),
+    "irc": ("SLV_AE_IRC_LSB", 1),
 }
 
 DESC_FIELDS = {
@@ -62,6 +63,8 @@ DESC_FIELDS = {
     "deadline": ("SLV_TD_DEADLINE_LSB", P["SLV_DEADLINE_W"]),
     "cycle": ("SLV_TD_CYCLE_LSB", P["SLV_TD_CYCLE_W"]),
     "tile": ("SLV_TD_TILE_LSB", P["SLV_TILE_W"]),
+    "irc": ("SLV_TD_IRC_LSB", 1),
+    "wexp": ("SLV_TD_WEXP_LSB", P["SLV_WEXP_W"]),
 }
 
 
@@ -86,18 +89,20 @@ def unpack_desc(word):
 
 
 def make_entry(rnti, start_prb, prb_count, start_sym=0, sym_count=14, dmrs_mask=0, dmrs_mode=0, layers=4, mod=0,
-               scale=16, deadline=5000, valid=1):
+               scale=16, deadline=5000, valid=1, irc=0):
     return dict(valid=valid, rnti=rnti, start_prb=start_prb, prb_count=prb_count, start_sym=start_sym,
                 sym_count=sym_count, dmrs_mask=dmrs_mask, dmrs_mode=dmrs_mode, layers=layers, mod=mod, scale=scale,
-                deadline=deadline)
+                deadline=deadline, irc=irc)
 
 
 class SlotContext:
     """Table and channel state of one slot, as the testbench set them up."""
 
-    def __init__(self, entries, invalid_tiles=()):
+    def __init__(self, entries, invalid_tiles=(), store=None):
         self.entries = list(entries) + [None] * (NUM_ALLOC - len(entries))
         self.invalid_tiles = set(invalid_tiles)
+        # whitening store entries of the slot's bank, prb -> (alloc, e, wm) for the valid ones
+        self.store = dict(store or {})
         self.slot = None
         self.times = {}
         self.cycles = {}

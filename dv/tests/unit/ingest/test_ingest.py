@@ -11,7 +11,7 @@ from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
 from common import slv_runner
 from ingest_model import (NUM_SC, NUM_SYM, Beat, IngestModel, SlotContext, make_entry, pack_table,
                           read_localparams, unpack_desc)
-from model import nrec_model
+from model import irc_model, nrec_model
 
 SEED_INGEST_BUILD = 2200
 SEED_INGEST_SHAPES = 2201
@@ -24,9 +24,12 @@ SEED_INGEST_DATA_B = 2207
 SEED_INGEST_FULL_BAND = 2208
 SEED_INGEST_EMPTY_SLOT = 2209
 SEED_INGEST_LATE_INPUT = 2210
+SEED_INGEST_IRC = 2211
+SEED_INGEST_STORE_JUNK = 2212
 
 # nearest even period in picoseconds, the clock generator needs equal halves
 CLOCK_PS = 2714
+IRC_ENTRY_W = read_localparams("slv_params.vh", "slv_irc.vh")["SLV_WS_ENTRY_W"]
 BYTES_PER_BEAT = 16
 ALL_STROBES = (1 << NUM_SYM) - 1
 TIME_BASE = 1 << 40
@@ -83,6 +86,8 @@ class IngestBench:
         self.stall_prob = 0.0
         self.hold_low = False
         self.lookup = (0, 0)
+        self.ws_read = None
+        self.junk_rng = random.Random(SEED_INGEST_STORE_JUNK)
         self.ts_sym = 0
 
         # observations
@@ -92,6 +97,7 @@ class IngestBench:
         self.issues = []
         self.y_pending = []
         self.events = dict(tlast_missing=0, early_end=0, sym_seq=0, erased=0)
+        self.irc_mismatches = 0
         self.late_inputs = []
         self.framing = []
         self.tready_trace = []
@@ -177,9 +183,14 @@ class IngestBench:
             invalid = self.act_ctx is not None and tile in self.act_ctx.invalid_tiles
             dut.cs_tile_valid.value = int(not invalid)
             dut.cs_nrec.value = nrec_for(alloc)
-            # plain allocations only: every whitening store entry reads as not valid
-            dut.ws_rd_entry.value = 0
-            dut.ws_rd_valid.value = 0
+            # whitening store answers last cycle's read from the active bank, and holds junk otherwise
+            if self.ws_read is None:
+                dut.ws_rd_entry.value = self.junk_rng.getrandbits(IRC_ENTRY_W)
+                dut.ws_rd_valid.value = self.junk_rng.randrange(2)
+            else:
+                stored = self.act_ctx.store.get(self.ws_read) if self.act_ctx else None
+                dut.ws_rd_entry.value = irc_model.store_entry(stored[2], stored[1], stored[0]) if stored else 0
+                dut.ws_rd_valid.value = int(stored is not None)
 
             # dispatcher
             can = (not self.hold_low and self.since_issue + 1 >= self.spacing
@@ -261,6 +272,8 @@ class IngestBench:
                                          int(dut.ing_ev_li_sym.value), int(dut.ing_ev_li_slot.value)))
             self.prev_commit_ok = int(dut.ing_commit_ok.value)
             self.lookup = (int(dut.ing_cs_tile.value), int(dut.ing_cs_alloc.value))
+            self.ws_read = int(dut.ws_rd_prb.value) if int(dut.ws_rd_en.value) else None
+            self.irc_mismatches += int(dut.ing_ev_irc_mismatch.value)
             if valid and ready and not int(dut.ing_in_sym_q.value):
                 self.ts_sym = int(dut.s_re_tuser.value)
             else:
@@ -381,6 +394,44 @@ class IngestBench:
             assert self.events[name] == count, f"event {name}: {self.events[name]} != {count}"
         assert self.accepted == sum(1 for item in self.stream if isinstance(item, Beat))
         return model
+
+
+def signed16(value):
+    value &= 0xFFFF
+    return value - (1 << 16) if value >> 15 else value
+
+
+def whiten_tile(y, wm):
+    """The four vectors of a tile, each RE times the PRB's W on the model's product."""
+    out = 0
+    for vector in range(4):
+        samples = [(signed16(y >> (32 * (4 * vector + ant))), signed16(y >> (32 * (4 * vector + ant) + 16)))
+                   for ant in range(4)]
+        for ant, (re, im) in enumerate(irc_model.whiten_vector(wm, samples)):
+            out |= ((re & 0xFFFF) | ((im & 0xFFFF) << 16)) << (32 * (4 * vector + ant))
+    return out
+
+
+def irc_expected(ctx, issue):
+    """A plain prediction of the model turned into that of the IRC tile check and the RE whitening."""
+    desc = dict(issue["desc"])
+    alloc = desc["alloc"]
+    irc = ctx.entries[alloc]["irc"]
+    stored = ctx.store.get(desc["tile"] // 3)
+    mismatch = (stored is None or stored[0] != alloc) if irc else stored is not None
+    desc["erase"] |= int(mismatch)
+    desc["irc"] = irc
+    if irc and not mismatch:
+        desc["nrec"] = irc_model.nrec_word(stored[1])
+        desc["wexp"] = stored[1] & ((1 << irc_model.WEXP_W) - 1)
+    elif not irc:
+        desc["wexp"] = 0
+    if mismatch:
+        # an erased tile's reciprocal and exponent are not used
+        desc.pop("nrec")
+        desc.pop("wexp", None)
+    y = whiten_tile(issue["y"], stored[2]) if stored is not None else issue["y"]
+    return dict(desc=desc, y=y, mismatch=mismatch)
 
 
 def shapes_table():
@@ -758,6 +809,59 @@ async def late_input_events(dut):
     assert (0, 1) not in causes and (0, 2) in causes and (0, 3) in causes
     assert causes.count((1, 4)) == 2 and (1, 5) in causes
     assert (0, 0) in [(cause, sym) for _, cause, sym, slot in expected if slot == ctx_next.slot]
+
+
+def irc_table():
+    """IRC allocations at both ends of the band around a plain one, some data symbols with DMRS."""
+    return [
+        make_entry(0xD001, 0, 10, layers=2, mod=1, irc=1),
+        make_entry(0xD002, 10, 10, layers=4, mod=2),
+        make_entry(0xD003, 20, 10, dmrs_mask=1 << 1, dmrs_mode=1, layers=3, mod=3, irc=1),
+        make_entry(0xD004, 263, 10, layers=4, mod=0, irc=1),
+    ]
+
+
+def irc_store(rng):
+    """Entries for every PRB of the IRC allocations, with one missing, one of another allocation in each
+    kind of place, an entry in the plain allocation and one outside every allocation."""
+    def entry(alloc):
+        return (alloc, rng.randrange(-6, 2), [rng.randrange(-32768, 32768) for _ in range(irc_model.VALUES)])
+    store = {prb: entry(0) for prb in range(0, 10)}
+    store.update({prb: entry(2) for prb in range(20, 30)})
+    store.update({prb: entry(3) for prb in range(263, 273)})
+    del store[3]
+    store[5] = entry(7)
+    store[272] = entry(3)
+    store[271] = entry(0)
+    store[12] = entry(1)
+    store[100] = entry(9)
+    return store
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def irc_tile_check(dut):
+    """IRC tile check and RE whitening: every row of the check's table, PRB 272, pauses on both sides."""
+    bench = IngestBench(dut, SEED_INGEST_IRC)
+    bench.spacing = 4
+    bench.stall_prob = 0.2
+    bench.source.set_pause_generator(iter(lambda: bench.rng.random() < 0.1, None))
+    await bench.start()
+    ctx = SlotContext(irc_table(), invalid_tiles={6, 31}, store=irc_store(bench.rng))
+    await run_slot(bench, ctx, [0, 1, 2])
+    await bench.drain()
+    model = IngestModel(nrec_for).run(bench.stream)
+    expected = [irc_expected(ctx, issue) for issue in model.issues]
+    assert len(bench.issues) == len(expected), f"{len(bench.issues)} tiles issued, {len(expected)} expected"
+    for index, (want, have) in enumerate(zip(expected, bench.issues)):
+        for name, value in want["desc"].items():
+            assert have["desc"][name] == value, \
+                f"issue {index} tile {want['desc']['tile']} field {name}: {have['desc'][name]:#x} != {value:#x}"
+        assert have["y"] == want["y"], f"issue {index} tile {want['desc']['tile']} vectors differ"
+    mismatches = sum(want["mismatch"] for want in expected)
+    assert bench.irc_mismatches == mismatches, f"{bench.irc_mismatches} mismatch events, {mismatches} expected"
+    erased = sum(want["desc"]["erase"] for want in expected)
+    assert bench.events["erased"] == erased, f"{bench.events['erased']} erased tiles, {erased} expected"
+    assert mismatches and any(want["desc"]["irc"] and not want["mismatch"] for want in expected)
 
 
 def test_ingest():
