@@ -412,3 +412,8 @@ completing beat, and that a commit is taken only with ``ing_commit_ok``.
        erase bit, IRC bit, exponent, reciprocal and whitened vectors against
        the transaction model and ``irc_model``, and the mismatch events
      - pass
+   * - ``irc_slot_change_and_early_end``
+     - symbol 0 of a slot whose table and whitening store differ from the
+       last one's, taken in the cycle after the commit, then TLAST on
+       subcarrier 129 inside an IRC PRB and a full symbol after it
+     - pass

@@ -239,6 +239,6 @@ class IngestModel:
                       last=int(last), slot=self.ctx.slot, sym=self.sym, time=self.ctx.times.get(self.sym),
                       erase=int(erase), deadline=entry["deadline"], cycle=self.ctx.cycles.get(self.sym),
                       tile=tile),
-            y=y))
+            y=y, early=erased))
         if erase:
             self.events["erased"] += 1

@@ -26,6 +26,7 @@ SEED_INGEST_EMPTY_SLOT = 2209
 SEED_INGEST_LATE_INPUT = 2210
 SEED_INGEST_IRC = 2211
 SEED_INGEST_STORE_JUNK = 2212
+SEED_INGEST_IRC_SLOTS = 2213
 
 # nearest even period in picoseconds, the clock generator needs equal halves
 CLOCK_PS = 2714
@@ -417,6 +418,10 @@ def irc_expected(ctx, issue):
     desc = dict(issue["desc"])
     alloc = desc["alloc"]
     irc = ctx.entries[alloc]["irc"]
+    if issue["early"]:
+        # the rest of an early-ended symbol is erased without the check, its entry is not read
+        desc.pop("nrec")
+        return dict(desc=dict(desc, irc=irc), y=issue["y"], mismatch=False)
     stored = ctx.store.get(desc["tile"] // 3)
     mismatch = (stored is None or stored[0] != alloc) if irc else stored is not None
     desc["erase"] |= int(mismatch)
@@ -838,6 +843,24 @@ def irc_store(rng):
     return store
 
 
+def check_irc(bench, contexts):
+    """Every issue against the transaction model turned into the IRC prediction of its slot's context."""
+    by_slot = {ctx.slot: ctx for ctx in contexts}
+    model = IngestModel(nrec_for).run(bench.stream)
+    expected = [irc_expected(by_slot[issue["desc"]["slot"]], issue) for issue in model.issues]
+    assert len(bench.issues) == len(expected), f"{len(bench.issues)} tiles issued, {len(expected)} expected"
+    for index, (want, have) in enumerate(zip(expected, bench.issues)):
+        for name, value in want["desc"].items():
+            assert have["desc"][name] == value, \
+                f"issue {index} tile {want['desc']['tile']} field {name}: {have['desc'][name]:#x} != {value:#x}"
+        assert have["y"] == want["y"], f"issue {index} tile {want['desc']['tile']} vectors differ"
+    mismatches = sum(want["mismatch"] for want in expected)
+    assert bench.irc_mismatches == mismatches, f"{bench.irc_mismatches} mismatch events, {mismatches} expected"
+    erased = sum(want["desc"]["erase"] for want in expected)
+    assert bench.events["erased"] == erased, f"{bench.events['erased']} erased tiles, {erased} expected"
+    return expected
+
+
 @cocotb.test(timeout_time=600, timeout_unit="us")
 async def irc_tile_check(dut):
     """IRC tile check and RE whitening: every row of the check's table, PRB 272, pauses on both sides."""
@@ -849,19 +872,41 @@ async def irc_tile_check(dut):
     ctx = SlotContext(irc_table(), invalid_tiles={6, 31}, store=irc_store(bench.rng))
     await run_slot(bench, ctx, [0, 1, 2])
     await bench.drain()
-    model = IngestModel(nrec_for).run(bench.stream)
-    expected = [irc_expected(ctx, issue) for issue in model.issues]
-    assert len(bench.issues) == len(expected), f"{len(bench.issues)} tiles issued, {len(expected)} expected"
-    for index, (want, have) in enumerate(zip(expected, bench.issues)):
-        for name, value in want["desc"].items():
-            assert have["desc"][name] == value, \
-                f"issue {index} tile {want['desc']['tile']} field {name}: {have['desc'][name]:#x} != {value:#x}"
-        assert have["y"] == want["y"], f"issue {index} tile {want['desc']['tile']} vectors differ"
-    mismatches = sum(want["mismatch"] for want in expected)
-    assert bench.irc_mismatches == mismatches, f"{bench.irc_mismatches} mismatch events, {mismatches} expected"
-    erased = sum(want["desc"]["erase"] for want in expected)
-    assert bench.events["erased"] == erased, f"{bench.events['erased']} erased tiles, {erased} expected"
-    assert mismatches and any(want["desc"]["irc"] and not want["mismatch"] for want in expected)
+    expected = check_irc(bench, [ctx])
+    assert any(want["mismatch"] for want in expected)
+    assert any(want["desc"]["irc"] and not want["mismatch"] for want in expected)
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def irc_slot_change_and_early_end(dut):
+    """Symbol 0 of the next slot taken right after the commit reads the new bank, and an early end in an IRC PRB."""
+    bench = IngestBench(dut, SEED_INGEST_IRC_SLOTS)
+    bench.spacing = 4
+    await bench.start()
+    ctx_a = SlotContext(irc_table(), store=irc_store(bench.rng))
+    # prbs 0 to 9 turn plain and prbs 10 to 19 take interference rejection in the next slot
+    table_b = [make_entry(0xE001, 0, 10, layers=2), make_entry(0xE002, 10, 10, layers=4, mod=1, irc=1)]
+    store_b = {prb: (1, bench.rng.randrange(-6, 2), [bench.rng.randrange(-32768, 32768) for _ in range(16)])
+               for prb in range(10, 20)}
+    ctx_b = SlotContext(table_b, store=store_b)
+    await run_slot(bench, ctx_a, [0])
+    bench.slot_strobe(ctx_b)
+    await bench.strobes_done()
+    await bench.send(bench.symbol(ctx_b, 0))
+    await bench.source.wait()
+    # tlast on subcarrier 129, inside prb 10
+    bench.symbol_strobe(1)
+    await bench.strobes_done()
+    await bench.send(bench.symbol(ctx_b, 1, length=130))
+    await bench.source.wait()
+    bench.symbol_strobe(2)
+    await bench.strobes_done()
+    await bench.send(bench.symbol(ctx_b, 2))
+    await bench.drain()
+    expected = check_irc(bench, [ctx_a, ctx_b])
+    assert bench.commit_cycles[-1] + 1 in bench.first_accepts(), "symbol 0 was not taken right after the commit"
+    assert any(want["desc"]["irc"] and want["desc"]["erase"] and not want["mismatch"] for want in expected)
+    assert not any(want["mismatch"] for want in expected if want["desc"]["slot"] == ctx_b.slot)
 
 
 def test_ingest():
