@@ -37,7 +37,12 @@ SEED_IRC_FIRST_TILE = 3517
 SEED_IRC_PAST_272 = 3518
 SEED_IRC_SECOND_BEAT = 3519
 SEED_IRC_TILE_INDEX = 3520
-SEED_IRC_ABANDON = 3521
+SEED_IRC_RANK_ONE = 3521
+SEED_IRC_TLAST_FIRST_TILE = 3522
+SEED_IRC_DROP_BUDGET = 3523
+SEED_IRC_NVAR_OF_START = 3524
+SEED_IRC_RANDOM_DAMAGE = 3525
+SEED_IRC_ABANDON = 3526
 
 CLOCK_PS = 2714
 PRB_CYCLES = IRC_INC["SLV_IRC_PRB_CYCLES"]
@@ -48,6 +53,10 @@ TILE_MASK = (1 << spec.SLV_TILE_W) - 1
 
 # whitening error bounds of the chapter, by the upper end of the interference band in dB
 WHITENING_BOUND = {10: 2.0 ** -9, 20: 2.0 ** -7, 30: 2.0 ** -5}
+
+# rank-1 interferers (generator seed, sample power on each antenna) whose floored pivots take the
+# window of a scale_V past the accumulator width
+RANK_ONE_INTERFERERS = ((105, 2.0 ** 15), (148, 40000.0), (163, 50000.0))
 
 
 def user_word(alloc, first_tile, nvar, sop=False, cov=False, cexp=0):
@@ -490,6 +499,26 @@ async def degenerate_covariances(dut):
 
 
 @cocotb.test()
+async def rank_one_full_power(dut):
+    """Rank-1 covariances near full sample power with noise variance code 1, W bit-exact."""
+    bench = IrcBench(dut, SEED_IRC_RANK_ONE)
+    await bench.start()
+    rng = bench.rng
+    prbs = []
+    for seed, power in RANK_ONE_INTERFERERS:
+        np_rng = np.random.default_rng(seed)
+        g = np_rng.standard_normal((4, 1)) + 1j * np_rng.standard_normal((4, 1))
+        g /= np.sqrt(np.mean(np.abs(g) ** 2))
+        cov, cexp = irc_model.covariance_codes(power * g @ g.conj().T)
+        prbs.append(PrbSpec(cov, cexp, [random_rows(rng) for _ in range(3)], f"rank 1, seed {seed}, power {power}"))
+    beats = irc_packet(4, 90, 1, prbs)
+    bench.set_loading(0, 0)
+    expected, _ = await send_and_check(bench, beats, "rank_one_full_power",
+                                       cases=[f"{p.note}: cov {p.cov} cexp {p.cexp}" for p in prbs])
+    assert len(expected.writes) == len(prbs)
+
+
+@cocotb.test()
 async def loading_on_and_off(dut):
     """One set of covariances with loading off and with shifts 0, 4 and 15."""
     bench = IrcBench(dut, SEED_IRC_LOADING, in_gap=0.1, out_stall=0.1)
@@ -758,6 +787,18 @@ def stimulus_misplaced_second_beat(rng, nvar):
     return case
 
 
+def stimulus_tlast_on_first_tile_beat(rng, nvar):
+    a = framing_prbs(rng, nvar, 5)
+    case = Framing(writes=[10, 20, 40], dropped=2, emitted=5)
+    # tlast on the first tile beat of prb 11, whose factorization has started, then the next packet
+    case.add(Packet(0, 30, nvar).whole(a[0], 30).pair(a[1], 33).tiles(a[1], 33, 0, 1).done())
+    case.add(Packet(1, 60, nvar).whole(a[2], 60).done())
+    # the same on the first prb of a packet
+    case.add(Packet(2, 90, nvar).pair(a[3], 90).tiles(a[3], 90, 0, 1).done())
+    case.add(Packet(3, 120, nvar).whole(a[4], 120).done())
+    return case
+
+
 FRAMING_SEEDS = {
     "sop_in_covariance_run": SEED_IRC_SOP_IN_RUN,
     "covariance_runs": SEED_IRC_RUNS,
@@ -768,6 +809,7 @@ FRAMING_SEEDS = {
     "prb_past_272": SEED_IRC_PAST_272,
     "tile_index": SEED_IRC_TILE_INDEX,
     "misplaced_second_beat": SEED_IRC_SECOND_BEAT,
+    "tlast_on_first_tile_beat": SEED_IRC_TLAST_FIRST_TILE,
 }
 FRAMING_STIMULI = {name: globals()[f"stimulus_{name}"] for name in FRAMING_SEEDS}
 
@@ -786,9 +828,9 @@ def intended_entry(case, prb, alloc):
     return pack_entry(w.wm, w.e, alloc)
 
 
-async def run_framing(dut, name):
+async def run_framing(dut, name, in_gap=0.1):
     case = framing_case(name)
-    bench = IrcBench(dut, FRAMING_SEEDS[name], in_gap=0.1, out_stall=0.1)
+    bench = IrcBench(dut, FRAMING_SEEDS[name], in_gap=in_gap, out_stall=0.1)
     await bench.start()
     bench.set_loading(0, 0)
     case.check_model(model_of([(beat, 0, 0) for beat in case.beats]))
@@ -854,6 +896,62 @@ async def framing_misplaced_second_beat(dut):
     case, _, bench = await run_framing(dut, "misplaced_second_beat")
     for prb, entry in bench.writes:
         assert entry == intended_entry(case, case.prbs[prb - 10], int(prb == 14)), f"PRB {prb} holds another W"
+
+
+@cocotb.test()
+async def framing_tlast_on_first_tile_beat(dut):
+    """TLAST on a PRB's first tile beat after its pair, with the next packet's covariance beat in the next cycle."""
+    await run_framing(dut, "tlast_on_first_tile_beat", in_gap=0.0)
+
+
+def damaged_packet(rng, alloc):
+    """An IRC packet of one to four PRBs, each whole or with one kind of damage of section Damaged packets."""
+    nvar = random_nvar(rng)
+    first = rng.choice([3 * rng.randrange(0, 272)] * 3 + [3 * rng.randrange(0, 272) + 1, 810, 816, 1017, 1020])
+    packet = Packet(alloc, first, nvar)
+    for k in range(rng.randrange(1, 5)):
+        prb = random_prb(rng, nvar)
+        named = first + TILES_PER_PRB * k
+        damage = rng.randrange(8)
+        if damage == 0:
+            packet.cov(prb, 0, named).tiles(prb, named, 0, rng.randrange(0, PRB_BEATS + 2))
+        elif damage == 1:
+            packet.pair(prb, named).tiles(prb, named, 0, rng.randrange(0, PRB_BEATS))
+        elif damage == 2:
+            packet.pair(prb, named + rng.choice([-6, -3, 1, 2, 3, 6])).tiles(prb, named)
+        elif damage == 3:
+            cut = rng.randrange(1, PRB_BEATS)
+            packet.cov(prb, 0, named).tiles(prb, named, 0, cut).cov(prb, 1, named).tiles(prb, named, cut)
+        elif damage == 4:
+            packet.tiles(prb, named, 0, rng.randrange(1, PRB_BEATS + 2))
+        elif damage == 5:
+            packet.pair(prb, named).cov(prb, 0, named).tiles(prb, named)
+        elif damage == 6:
+            packet.whole(prb, named)
+            packet.beats[-rng.randrange(1, PRB_BEATS + 1)].user = user_word(alloc, rng.randrange(1024), nvar)
+        else:
+            packet.whole(prb, named)
+    beats = packet.done(open_end=rng.random() < 0.15)
+    if beats[-1].last and len(beats) > 2 and rng.random() < 0.2:
+        beats = beats[:rng.randrange(1, len(beats))]
+        beats[-1].last = True
+    return beats
+
+
+@cocotb.test()
+async def framing_random_damage(dut):
+    """Thirty packets, plain and IRC, the IRC ones with random damage of every kind, against the transaction model."""
+    bench = IrcBench(dut, SEED_IRC_RANDOM_DAMAGE, in_gap=0.2, out_stall=0.2)
+    await bench.start()
+    rng = bench.rng
+    beats = []
+    for packet in range(30):
+        if rng.random() < 0.25:
+            beats += plain_packet(rng, packet % 16, rng.randrange(0, 830), rng.randrange(1, 5), random_nvar(rng))
+        else:
+            beats += damaged_packet(rng, packet % 16)
+    bench.set_loading(1, 4)
+    await send_and_check(bench, beats, "framing_random_damage")
 
 
 @cocotb.test()
@@ -967,6 +1065,51 @@ async def prb_cycle_budget(dut):
 
 
 @cocotb.test()
+async def drop_after_start_budget(dut):
+    """A PRB cut by TLAST on its first tile beat, a one-beat packet at once: at most SLV_IRC_PRB_CYCLES stall cycles."""
+    bench = IrcBench(dut, SEED_IRC_DROP_BUDGET)
+    await bench.start()
+    rng = bench.rng
+    nvar = random_nvar(rng)
+    a = framing_prbs(rng, nvar, 3)
+    # the factorization of prb 10 starts with its first tile beat, which also ends the packet
+    cut = Packet(0, 30, nvar).pair(a[0], 30).tiles(a[0], 30, 0, 1).done()
+    # a packet of one covariance beat with tlast, which waits for prb 10's twelve beats to leave
+    lone = Packet(1, 60, nvar).cov(a[1], 0, 60).done()
+    good = Packet(2, 90, nvar).whole(a[2], 90).done()
+    bench.set_loading(0, 0)
+    await bench.run(cut + lone + good)
+    held = sum(1 for _, taken in bench.stalls if taken == len(cut))
+    dut._log.info(f"stall cycles of the one-beat packet behind the cut PRB: {held}")
+    failures = []
+    if held > PRB_CYCLES:
+        failures.append(f"drop_after_start_budget: the one-beat packet waits {held} cycles behind the cut PRB 10, "
+                        f"budget {PRB_CYCLES}")
+    expected = model_of([(beat, 0, 0) for beat in cut + lone + good])
+    compare(bench, expected, "drop_after_start_budget", failures)
+    assert [prb for prb, _ in expected.writes] == [30] and expected.misplaced == 2
+    report(failures, [f"PRB 10 cut on its first tile beat, then a one-beat packet for PRB 20, nvar {nvar}"])
+
+
+@cocotb.test()
+async def nvar_of_start_beat(dut):
+    """Every beat after the start of packet carries another noise variance: e and W follow the start beat's."""
+    bench = IrcBench(dut, SEED_IRC_NVAR_OF_START)
+    await bench.start()
+    rng = bench.rng
+    nvar, other = 1 << spec.SLV_NVAR_FRAC, 1 << (spec.SLV_NVAR_FRAC - 4)
+    prbs = framing_prbs(rng, nvar, 2)
+    beats = Packet(0, 30, nvar).whole(prbs[0], 30).whole(prbs[1], 33).done()
+    changed = Packet(0, 30, other).whole(prbs[0], 30).whole(prbs[1], 33).done()
+    for beat, source in zip(beats[1:], changed[1:]):
+        beat.user = source.user
+    bench.set_loading(0, 0)
+    expected, _ = await send_and_check(bench, beats, "nvar_of_start_beat",
+                                       cases=[f"nvar {nvar} on the start beat, {other} on the others"])
+    assert [unpack_entry(entry)[1] for _, entry in expected.writes] == [0, 0]
+
+
+@cocotb.test()
 async def loading_changes_mid_packet(dut):
     """IRC_CTRL changes at random cycles; each PRB uses the value of its second covariance beat's handshake."""
     bench = IrcBench(dut, SEED_IRC_LOADING_CHANGE, in_gap=0.2, out_stall=0.2)
@@ -1065,7 +1208,14 @@ def irc_sources():
 COCOTB_TESTS = re.findall(r"^@cocotb\.test\(\)\nasync def (\w+)", Path(__file__).read_text(), re.MULTILINE)
 
 # cocotb tests that fail against the unit, with the reason
-EXPECTED_FAILURES = {}
+EXPECTED_FAILURES = {
+    "drop_after_start_budget": "the drain of a dropped PRB whose factorization has started waits for the result "
+                               "before its twelve beats leave, so the next beat waits 66 cycles against the budget "
+                               "of 64, and the checker's a_prb_budget stops the run",
+    "framing_tlast_on_first_tile_beat": "the checker's a_cov_stable stops the run on a covariance beat taken in the "
+                                        "cycle after the factorization starts, although the factorization has read "
+                                        "the covariance by the end of that cycle",
+}
 
 
 @pytest.mark.parametrize("testcase", [
