@@ -12,7 +12,7 @@ VERILATOR_LINT = verilator --lint-only -Wall -Wno-MULTITOP --top-module slv_top 
 SLANG_LINT = slang --top slv_top -Irtl/include --error-limit=50
 
 .PHONY: all ci lint test test-unit test-top elab mutants synth synth-unit formal clean tools-version order-study \
-  irc-study
+  irc-study irc-accuracy-study
 
 all: lint test elab
 
@@ -57,6 +57,12 @@ order-study:
 # fixed-point study of the covariance unit, the figures of its chapter
 irc-study:
 	python3 dv/model/irc_study.py
+
+# the misses of the interference rejection accuracy test on ten times its sample, bit-exact lane on fixed-point
+# and on float whitening against the float searches. It runs for about 11 minutes on three processes, so ci
+# leaves it out
+irc-accuracy-study:
+	python3 dv/model/irc_accuracy_study.py --processes 3
 
 mutants:
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.csv --build $(BUILD)/mutants --jobs $(NPROC)
