@@ -361,6 +361,10 @@ def summary(counts, prbs=None):
         ratio = totals[way] / max(reference, 1)
         result["ratios"][way] = (ratio, count_interval(totals[way], reference),
                                  bootstrap_interval(chosen[way], chosen["float_k64"], rng))
+    draws = len(chosen["fixed"]) // PRB_PER_POINT
+    fixed = chosen["fixed"].reshape(draws, PRB_PER_POINT).sum(axis=1)
+    reference_draws = chosen["float_k64"].reshape(draws, PRB_PER_POINT).sum(axis=1)
+    result["draws"] = fixed / np.maximum(reference_draws, 1)
     for name, numerator, denominator in (("whitening", "fixed", "float_w"),
                                          ("coding", "float_k10_coded", "float_k10")):
         ratio = totals[numerator] / max(totals[denominator], 1)
@@ -384,6 +388,9 @@ def print_summary(point, result, title):
     ratio, counted, booted = result["whitening"]
     print(f"#   fixed-point W against float W: {ratio:.3f}, counts {interval_text(counted)}, "
           f"bootstrap {interval_text(booted)}")
+    over = int((result["draws"] > BER_RATIO_MAX).sum())
+    print(f"#   1 against 4 in each draw of the acceptance size: "
+          + ", ".join(f"{value:.2f}" for value in result["draws"]) + f" ({over} over {BER_RATIO_MAX})")
     reference = max(totals["float_k64"], 1)
     ratio, _, booted = result["coding"]
     print(f"#   3 on the coded covariance: {totals['float_k10_coded']} errors, "
