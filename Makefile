@@ -59,7 +59,7 @@ irc-study:
 	python3 dv/model/irc_study.py
 
 # the misses of the interference rejection accuracy test on ten times its sample, bit-exact lane on fixed-point
-# and on float whitening against the float searches. It runs for about 11 minutes on three processes, so ci
+# and on float whitening against the float searches. It runs for 6 to 11 minutes on three processes, so ci
 # leaves it out
 irc-accuracy-study:
 	python3 dv/model/irc_accuracy_study.py --processes 3

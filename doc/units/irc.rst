@@ -718,3 +718,135 @@ the pytest case ``test_irc[<test>]``.
      - pass
 
 The checker ``rtl/checkers/slv_irc_chk.sv`` is bound in every run.
+
+Accuracy study
+--------------
+
+The accuracy part of the interference rejection acceptance test misses its
+BER ratio limit of 1.25 at two points, both with interference 30 dB above the
+noise at the highest SNR: 64-QAM at 27 dB (58 against 44 errors, 1.318) and
+256-QAM at 33 dB (51 against 40 errors, 1.275). ``make irc-accuracy-study``
+(``dv/model/irc_accuracy_study.py``, 6 to 11 minutes on three processes)
+runs these points on ten times the test's sample in the models and splits the
+loss between the whitening, the lane and the search.
+
+Method
+~~~~~~
+
+The vectors are drawn as the acceptance test draws them, from its seeds (4702
+for 64-QAM, 4703 for 256-QAM) with its channels, interference, noise and
+covariances, and the draw of the test's nine allocations is repeated ten
+times from the same generator. The first draw is the acceptance sample, and
+each point has 20,160 vectors in 280 PRBs. Each point is detected four ways:
+
+1. the bit-exact lane model on the bit-exact whitening of
+   ``dv/model/irc_model.py``, which is the design;
+2. the bit-exact lane model on floating-point whitening, with W = 2^e L^-1
+   from the Cholesky factor of the same coded covariance, applied in floating
+   point and rounded half up and saturated to the sample format, as the
+   whitening products round;
+3. the floating-point search of the lane (real SQRD order, K=10, the best
+   discarded path of each level completed) after floating-point whitening with
+   the true covariance;
+4. the test's reference, the floating-point K=64 search after the same
+   whitening.
+
+Ways 1 and 2 are scored by the signs of the 8-bit LLRs, a zero counting as an
+error, and ways 3 and 4 as the acceptance test scores them. As a control, the
+20 dB allocation of each test is run with its highest SNR moved to that of the
+30 dB point (27 and 33 dB). Its draws do not depend on the SNR, so it sees the
+channels, symbols, noise and interference of the 20 dB acceptance point
+scaled, and that acceptance point (26 and 32 dB) is run as well. The test's
+other points, its 16-QAM run and its 10 dB allocations are not run.
+
+The interval after each ratio to way 4 is the exact 95% interval of a ratio
+of two independent Poisson counts. It leaves out that the ways see the same
+vectors and that errors come in bursts. The comparison of way 1 with way 2
+is given as a 95% percentile interval of a paired bootstrap over the PRBs
+(4,000 draws, seed ``SEED_BOOTSTRAP``), which holds both.
+
+On the first draw, ways 1 and 4 give 58 and 44 errors at 64-QAM and 51 and
+40 at 256-QAM, the figures that the acceptance test measured on the RTL.
+
+Results
+~~~~~~~
+
+.. list-table:: Ten-times sample, errors and in brackets the ratio to way 4 and its interval (``make irc-accuracy-study``)
+   :header-rows: 1
+
+   * - Point
+     - 4 float K=64
+     - 1 lane, fixed-point W
+     - 2 lane, float W
+     - 3 float K=10
+     - 1 against 2
+   * - 64-QAM, 30 dB, 27 dB
+     - 652
+     - 726 (1.11, 1.00 to 1.24)
+     - 713 (1.09, 0.98 to 1.22)
+     - 655 (1.00, 0.90 to 1.12)
+     - 1.018 (0.99 to 1.06)
+   * - 64-QAM, 20 dB, 27 dB
+     - 406
+     - 433 (1.07, 0.93 to 1.22)
+     - 432 (1.06, 0.93 to 1.22)
+     - 406 (1.00, 0.87 to 1.15)
+     - 1.002 (0.98 to 1.02)
+   * - 64-QAM, 20 dB, 26 dB
+     - 648
+     - 694 (1.07, 0.96 to 1.19)
+     - 702 (1.08, 0.97 to 1.21)
+     - 648 (1.00, 0.90 to 1.12)
+     - 0.989 (0.96 to 1.01)
+   * - 256-QAM, 30 dB, 33 dB
+     - 967
+     - 1,088 (1.13, 1.03 to 1.23)
+     - 1,090 (1.13, 1.03 to 1.23)
+     - 1,003 (1.04, 0.95 to 1.13)
+     - 0.998 (0.95 to 1.05)
+   * - 256-QAM, 20 dB, 33 dB
+     - 512
+     - 541 (1.06, 0.93 to 1.19)
+     - 538 (1.05, 0.93 to 1.19)
+     - 512 (1.00, 0.88 to 1.13)
+     - 1.006 (0.98 to 1.03)
+   * - 256-QAM, 20 dB, 32 dB
+     - 812
+     - 824 (1.01, 0.92 to 1.12)
+     - 837 (1.03, 0.93 to 1.14)
+     - 812 (1.00, 0.91 to 1.10)
+     - 0.984 (0.96 to 1.01)
+
+The points are named by modulation, interference above the noise and SNR. The
+study also prints three figures that split the rest of the lane's loss. Way 3
+on the coded covariance gives 684 errors at 64-QAM (1.044 times way 3,
+bootstrap 1.01 to 1.09) and 998 at 256-QAM (0.995, 0.97 to 1.02), and 0.998 to
+1.001 times way 3 at the 20 dB points. Scored by the signs of its internal
+LLRs ahead of the rounding to 8 bits, way 1 makes 696 and 1,037 errors at the
+two 30 dB points against 726 and 1,088, with 49 and 98 zero LLRs. At 30 dB the
+covariance codes hold the noise variance in 4 to 33 LSBs (16 in the median),
+against about 130 at 20 dB, because the largest diagonal entry sets the
+exponent.
+
+Findings
+~~~~~~~~
+
+The fixed-point whitening costs nothing that the sample can show. Way 1
+against way 2 is 1.018 and 0.998 at the two points, with bootstrap intervals
+that hold 1.0, and 0.98 to 1.01 at the controls. With 3 fraction bits fewer in
+W (``irc_accuracy_study.py --points miss --formats WM_FRAC=10``), which the
+study changes in its own processes only, it is 1.011 and 0.988, so no word
+length or exponent of the whitening needs changing for accuracy. The
+floating-point K=10 search gives 1.00 and 1.04, so the search alone does not
+miss either.
+
+On the ten-times sample the design gives 1.11 and 1.13, within the limit. The
+acceptance sample has only 44 and 40 reference errors, and its intervals (0.88
+to 2.00 and 0.83 to 1.98) hold both these figures and the measured 1.318 and
+1.275. Taken one draw at a time, the ten draws of the acceptance size give
+1.00 to 1.32 at 64-QAM and 0.96 to 1.42 at 256-QAM, two of them over 1.25 at
+each point, and one of the ten at the 64-QAM control. The two misses are thus
+the spread of a sample of about 40 reference errors. The lane's excess of 11
+to 13% at 30 dB, against 1 to 7% at 20 dB, is made of 4 to 5% for the rounding
+of the LLRs to 8 bits, 2 to 4% for the lane's QR and search arithmetic, and at
+64-QAM 4% for the 16-bit covariance codes.

@@ -1,6 +1,6 @@
 """Raw BER of interference rejection at the acceptance misses, split into whitening and search.
 
-Run as `python3 dv/model/irc_accuracy_study.py` (about 11 minutes of wall time on three
+Run as `python3 dv/model/irc_accuracy_study.py` (6 to 11 minutes of wall time on three
 processes). The vectors are drawn as the accuracy part of dv/tests/top/test_accept_irc.py
 draws them, from its seeds, and the draw is repeated ten times from the same generator,
 so the first tenth of every point is the acceptance sample. The four ways of detecting
