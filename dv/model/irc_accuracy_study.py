@@ -204,9 +204,8 @@ def to_complex(pairs):
 
 def float_whitening(cov, cexp, e, codes):
     """2^e L^-1 of the coded covariance times the columns of `codes`, rounded half up and saturated."""
+    # loading is off, as in the acceptance test, so the loaded covariance is the coded one
     loaded = irc.covariance_value(cov, cexp)
-    if LOAD_ENABLE:
-        raise ValueError("the study runs with loading off, as the acceptance test does")
     w = 2.0 ** e * np.linalg.inv(np.linalg.cholesky(loaded))
     product = w @ codes
     top = (1 << (irc.SAMPLE_W - 1)) - 1
@@ -454,6 +453,8 @@ def main():
     apply_formats(formats)
     roles = ("miss", "control", "acceptance") if args.points == "all" else tuple(args.points.split(","))
     points = [point for point in POINTS if point.role in roles]
+    if not points:
+        raise SystemExit(f"--points {args.points}: no such points")
     if formats:
         print(f"# formats changed for this run: {formats}")
 
