@@ -370,6 +370,7 @@ module slv_top (
       .ws_act_bank(cs_act_bank),
       .ws_wr_bank (cs_wr_bank),
       .ws_swap    (tm_commit),
+      .ws_retag   (tm_wr_retag),
       .ws_wr_en   (cs_ws_wr_en),
       .ws_wr_prb  (cs_ws_wr_prb),
       .ws_wr_entry(cs_ws_wr_entry),

@@ -4,12 +4,14 @@ module slv_irc_store_chk (
     ws_act_bank,
     ws_wr_bank,
     ws_swap,
+    ws_retag,
     ws_wr_en,
     ws_wr_prb,
     ws_clr_en,
     ws_clr_prb,
     ws_rd_en,
     ws_rd_prb,
+    ws_rd_valid,
     ws_valid_q
 );
 
@@ -24,12 +26,14 @@ module slv_irc_store_chk (
   input wire [SLV_BANK_W-1:0] ws_act_bank;
   input wire [SLV_BANK_W-1:0] ws_wr_bank;
   input wire ws_swap;
+  input wire ws_retag;
   input wire ws_wr_en;
   input wire [SLV_WS_AW-1:0] ws_wr_prb;
   input wire ws_clr_en;
   input wire [SLV_WS_AW-1:0] ws_clr_prb;
   input wire ws_rd_en;
   input wire [SLV_WS_AW-1:0] ws_rd_prb;
+  input wire ws_rd_valid;
   input wire [SLV_NUM_PRB-1:0] ws_valid_q[0:SLV_NUM_BANK-1];
 
   // checks start one edge after the first reset ends
@@ -62,14 +66,26 @@ module slv_irc_store_chk (
   a_no_write_in_swap :
   assert property (@(posedge clk) disable iff (!chk_released) ws_swap |-> !ws_wr_en && !ws_clr_en);
 
+  a_no_write_in_retag :
+  assert property (@(posedge clk) disable iff (!chk_released) ws_retag |-> !ws_wr_en && !ws_clr_en);
+
   a_prb_range :
   assert property (@(posedge clk) disable iff (!chk_released)
-      (ws_wr_en |-> ws_wr_prb < SLV_NUM_PRB) and (ws_clr_en |-> ws_clr_prb < SLV_NUM_PRB)
-      and (ws_rd_en |-> ws_rd_prb < SLV_NUM_PRB));
+      (ws_wr_en |-> ws_wr_prb < SLV_NUM_PRB) and (ws_clr_en |-> ws_clr_prb < SLV_NUM_PRB));
+
+  // the ingest's checker keeps its reads below prb 273, the store itself answers higher ones
+  a_read_past_end :
+  assert property (@(posedge clk) disable iff (!chk_released)
+      ws_rd_en && ws_rd_prb >= SLV_NUM_PRB |=> !ws_rd_valid);
 
   // the bank that a swap makes the write bank starts with every valid bit clear
   a_swap_clears :
   assert property (@(posedge clk) disable iff (!chk_released) ws_swap |=> ws_valid_q[ws_wr_bank] == '0);
+
+  // after a retag the write bank stays empty until a write, as the channel store's does
+  a_retag_clears :
+  assert property (@(posedge clk) disable iff (!chk_released)
+      ws_retag |=> ws_valid_q[ws_wr_bank] == '0 until_with ws_wr_en);
 
   // a valid bit rises only with a write of that prb into the write bank
   reg [SLV_NUM_PRB-1:0] prev_valid_q[0:SLV_NUM_BANK-1];

@@ -4,6 +4,7 @@ module slv_irc_store (
     ws_act_bank,
     ws_wr_bank,
     ws_swap,
+    ws_retag,
     ws_wr_en,
     ws_wr_prb,
     ws_wr_entry,
@@ -26,6 +27,7 @@ module slv_irc_store (
   input wire [SLV_BANK_W-1:0] ws_act_bank;
   input wire [SLV_BANK_W-1:0] ws_wr_bank;
   input wire ws_swap;
+  input wire ws_retag;
   input wire ws_wr_en;
   input wire [SLV_WS_AW-1:0] ws_wr_prb;
   input wire [SLV_WS_ENTRY_W-1:0] ws_wr_entry;
@@ -50,9 +52,19 @@ module slv_irc_store (
   // bank that becomes active
   wire [SLV_BANK_W-1:0] ws_rd_bank = ws_swap ? ws_wr_bank : ws_act_bank;
 
-  // valid bits, the swap clears the old active bank, which becomes the write bank
-  reg [SLV_NUM_PRB-1:0] ws_valid_q[0:SLV_NUM_BANK-1];
+  // bank clears, the swap clears the old active bank and the retag the write bank
+  reg [SLV_NUM_BANK-1:0] ws_clear;
   integer bank_idx;
+
+  always @(*) begin
+    for (bank_idx = 0; bank_idx < SLV_NUM_BANK; bank_idx = bank_idx + 1) begin
+      ws_clear[bank_idx] = (ws_swap && ws_act_bank == bank_idx[SLV_BANK_W-1:0])
+          || (ws_retag && ws_wr_bank == bank_idx[SLV_BANK_W-1:0]);
+    end
+  end
+
+  // valid bits, a write wins over a clear of the same prb
+  reg [SLV_NUM_PRB-1:0] ws_valid_q[0:SLV_NUM_BANK-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -61,7 +73,7 @@ module slv_irc_store (
       end
     end else begin
       for (bank_idx = 0; bank_idx < SLV_NUM_BANK; bank_idx = bank_idx + 1) begin
-        if (ws_swap && bank_idx[SLV_BANK_W-1:0] == ws_act_bank) begin
+        if (ws_clear[bank_idx]) begin
           ws_valid_q[bank_idx] <= {SLV_NUM_PRB{1'b0}};
         end else if (bank_idx[SLV_BANK_W-1:0] == ws_wr_bank) begin
           if (ws_wr_en) begin
