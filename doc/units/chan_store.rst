@@ -157,20 +157,61 @@ Whitening store
 ``slv_irc_store`` holds one entry of ``SLV_WS_ENTRY_W`` bits per PRB in two
 banks. Each bank is 2 deep x 2 wide ``slv_ram_sp`` of 256 x 256 bits
 (``fakeram7_256x256``), PRB ``p`` at address ``p[7:0]`` of depth macro
-``p[8]``. The 273 valid bits of each bank are flops. A write sets the PRB's
-valid bit in the write bank, a clear drops it, and the swap clears every valid
-bit of the old active bank, which becomes the write bank.
+``p[8]``. The 273 valid bits of each bank are flops. A write stores the entry
+and sets the PRB's valid bit in the write bank, and a clear drops the bit. A
+write and a clear of the same PRB in one cycle leave the bit set.
+
+Whole banks are cleared in the same cycles as those of the channel store. The
+swap clears every valid bit of the old active bank, which becomes the write
+bank, and a retag clears every valid bit of the write bank. Both take effect at
+the end of their cycle, so a read in the next cycle already sees the cleared
+bank.
 
 The store keeps no bank state of its own. Its active and write bank
 (``ws_act_bank``, ``ws_wr_bank``) are the channel store's ``cs_act_bank`` and
-``cs_wr_bank``, and ``ws_swap`` is ``tm_commit``, which the store uses for the
-valid-bit clear and for the read in the swap cycle.
+``cs_wr_bank``, ``ws_swap`` is ``tm_commit`` and ``ws_retag`` is
+``tm_wr_retag``.
 
 The ingest reads the active bank. ``ws_rd_entry`` and ``ws_rd_valid`` return
 ``SLV_WS_RD_LAT`` = 1 cycle after ``ws_rd_en`` and are undefined in other
 cycles. A read in the swap cycle already reads the write bank, which becomes
-the active bank. Because writes never fall in a swap cycle, the read and the
-write never address the same bank in one cycle.
+the active bank. A read of a PRB past 272 returns the valid bit low in either
+bank. Writes and clears never fall in a swap or retag cycle, because the
+output of ``slv_irc`` is not taken then, so the read and the write never
+address the same bank in one cycle. The macro contents are not reset, and a
+reset clears every valid bit and ``ws_rd_valid``.
+
+.. list-table:: Whitening store ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``ws_act_bank``, ``ws_wr_bank``
+     - in
+     - ``SLV_BANK_W``
+     - active and write bank, from the channel store
+   * - ``ws_swap``, ``ws_retag``
+     - in
+     - 1
+     - clear the active bank and read the write bank, clear the write bank
+   * - ``ws_wr_en``, ``ws_wr_prb``, ``ws_wr_entry``
+     - in
+     - 1, ``SLV_WS_AW``, ``SLV_WS_ENTRY_W``
+     - entry write and valid bit set, write bank
+   * - ``ws_clr_en``, ``ws_clr_prb``
+     - in
+     - 1, ``SLV_WS_AW``
+     - valid-bit clear, write bank
+   * - ``ws_rd_en``, ``ws_rd_prb``
+     - in
+     - 1, ``SLV_WS_AW``
+     - read request of the ingest
+   * - ``ws_rd_entry``, ``ws_rd_valid``
+     - out
+     - ``SLV_WS_ENTRY_W``, 1
+     - entry and valid bit, one cycle after the request
 
 Bank swap and retag
 -------------------
@@ -181,8 +222,15 @@ are selected in one place, widened by ``SLV_NUM_BANK`` and ``SLV_BANK_W`` in
 ``slv_irc.vh``. At the end of the ``tm_commit`` cycle the write bank becomes
 the active bank. Every valid bit of the old active bank is cleared in the same
 cycle, because it becomes the new write bank. ``tm_wr_retag`` clears every
-valid bit of the write bank of the channel store. The slot tag of the write
+valid bit of the write bank in both stores in the same cycle, so the two
+stores always agree on what the write bank holds. The slot tag of the write
 bank is ``tm_wr_slot`` itself, so the store keeps no tag of its own.
+
+After a retag, a PRB that no packet writes again has neither a channel
+estimate nor a whitening entry. Its tiles are erased for the missing channel.
+The tile check counts a tile of such a PRB in IRC_MISMATCH when its allocation
+has IRC on, because the entry is not valid, and does not count it when the
+allocation is plain.
 
 Noise reciprocal
 ----------------
@@ -380,7 +428,12 @@ whole while the commit waits, that the commit comes within the bound, and
 that a whole PRB tagged for the write bank always reaches the whitening store
 unless a retag came after it. The whitening store's
 checker asserts that its bank roles differ and change only with its swap, the
-write bank becoming the active bank.
+write bank becoming the active bank. It also asserts that no write or clear
+falls in a swap or retag cycle, that a valid bit rises only with a write of
+that PRB into the write bank, that the active bank's bits change only with a
+swap, that the write bank is empty after a swap, and after a retag until the
+next write, and that a read past PRB 272 returns invalid. The ingest's checker
+asserts that its reads stay below PRB 273.
 
 The testbench sends packets through an AXI-Stream source with random pauses
 and checks the TREADY rule in every cycle. It raises the commit as the top
@@ -461,3 +514,59 @@ abandoned PRB one dropped-PRB event when the next packet starts.
      - the model against the floating-point reciprocal, below one unit in the
        last place for every code
      - pass
+
+The whitening store has a testbench of its own
+(``dv/tests/unit/irc_store/test_irc_store.py``), which drives
+``slv_irc_store`` alone with its checker bound. The bank roles are driven as
+the channel store gives them, and each swap or retag takes a cycle with no
+write or clear. A cycle model written from section Whitening store
+(``irc_store_model.py``) predicts the valid bit of every read, and its entry
+when the bit is set. The random runs take most PRBs from a pool of 24 that
+holds PRBs 0, 1, 254 to 257, 271 and 272, so that reads find entries. Each run
+must reach a floor of valid reads, of swaps or retags of a bank with valid
+entries and of valid reads in a swap cycle.
+
+.. list-table:: Unit test results (``cd dv && python3 -m pytest -q tests/unit/irc_store``)
+   :header-rows: 1
+
+   * - Test
+     - Checks
+     - Result
+   * - ``random_mixed``
+     - 20,000 cycles of swaps and retags (2% each), writes, clears and
+       reads: 13,956 reads, 2,146 of them valid, 332 retags of a filled write
+       bank, 36 valid reads in a swap cycle, 301 writes and clears of one PRB
+       in one cycle, 417 reads past PRB 272
+     - pass
+   * - ``random_retag_heavy``
+     - 20,000 cycles with retags three times as often as swaps: 12,100
+       reads, 2,427 valid, 557 retags of a filled write bank
+     - pass
+   * - ``random_swap_reads``
+     - 20,000 cycles with a swap in 8% of them: 17,958 reads, 2,272 valid,
+       1,396 swaps of a filled active bank, 180 valid reads in a swap cycle
+     - pass
+   * - ``reset_mid_run``
+     - a reset of four cycles between two runs of 2,500 cycles, every PRB of
+       both banks invalid after it, ``ws_rd_valid`` low in every reset cycle
+     - pass
+   * - ``reads_past_last_prb``
+     - every PRB written in both banks, PRBs 273 to 511 read in each bank
+       and in a swap cycle, then 3,000 random cycles
+     - pass
+   * - ``retag_clears_write_bank``
+     - a retag followed by a swap whose read sees the retagged bank, the
+       active bank kept through a retag, only writes after a retag valid,
+       two retags in a row
+     - pass
+   * - ``test_model_*``
+     - three hand-worked sequences of the model: retag, write against clear,
+       swap-cycle read and PRBs past 272
+     - pass
+
+Four faults were planted in copies of the store and each failed the test:
+the retag clear removed, the retag clearing the active bank, a clear that
+wins over a write of the same PRB, and the read of a swap cycle taken from
+the active bank. The first two were stopped by ``a_retag_clears`` and
+``a_active_frozen``. With the checker left out of the build, the model's read
+checks failed for both as well.
