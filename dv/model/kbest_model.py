@@ -82,13 +82,20 @@ class Path:
         self.c = c
 
 
-def expand(parent, col, idle, q, r):
-    """Children of a parent at column col as a list of (symbol, key)."""
+def expand(parent, col, idle, q, r, prior=None):
+    """Children of a parent at column col as a list of (symbol, key).
+
+    With a prior (model.prior_model) the children come in the prior's order and
+    each key adds the point's penalty.
+    """
     if idle:
         return [(0, parent.ped)]
     b = parent.c[col]
     d = r[col][col]
-    return [(2 * p - 15, ped_add(parent.ped, b - d * (2 * p - 15))) for p in child_points(b, d, q)]
+    if prior is None:
+        return [(2 * p - 15, ped_add(parent.ped, b - d * (2 * p - 15))) for p in child_points(b, d, q)]
+    return [(2 * p - 15, min(ped_add(parent.ped, b - d * (2 * p - 15)) + penalty, PED_MAX))
+            for p, penalty in prior.children(col, b)]
 
 
 def extend(parent, col, sym, key, r):
@@ -128,7 +135,7 @@ def select(children):
     return popped, [(tag, used[tag]) for _, tag in sorter]
 
 
-def run_level(parents, level, layers, mod, r):
+def run_level(parents, level, layers, mod, r, prior=None):
     """On-demand selection at one level.
 
     parents: list in arrival order, None for an invalid parent.
@@ -138,7 +145,7 @@ def run_level(parents, level, layers, mod, r):
     col = level - 1
     idle = level > 2 * layers
     q = pam_points(mod)
-    children = [None if p is None else expand(p, col, idle, q, r) for p in parents]
+    children = [None if p is None else expand(p, col, idle, q, r, prior) for p in parents]
     popped, left = select(children)
     survivors = [(extend(parents[tag], col, *children[tag][index], r), tag) for tag, index in popped]
     survivors += [None] * (K - len(survivors))
@@ -163,24 +170,24 @@ def third_lane_cycle(level, rank):
     return 2 + 2 * (level - 4) + (rank - 2)
 
 
-def complete(path, level, layers, mod, r):
+def complete(path, level, layers, mod, r, prior=None):
     """Extend a path detected down to `level` by its first child at every lower level."""
     q = pam_points(mod)
     for lv in range(level - 1, 0, -1):
         col = lv - 1
-        sym, key = expand(path, col, lv > 2 * layers, q, r)[0]
+        sym, key = expand(path, col, lv > 2 * layers, q, r, prior)[0]
         path = extend(path, col, sym, key, r)
     return path
 
 
-def kbest_trace(r, z, layers, mod):
+def kbest_trace(r, z, layers, mod, prior=None):
     """Survivors and discarded paths of every level, for debugging and tests."""
     r = [[int(v) for v in row] for row in r]
     z = [int(v) for v in z]
     parents = [Path([0] * LEVELS, 0, list(z))]
     trace = {}
     for level in range(LEVELS, 0, -1):
-        survivors, discarded, children = run_level(parents, level, layers, mod, r)
+        survivors, discarded, children = run_level(parents, level, layers, mod, r, prior)
         trace[level] = (survivors, discarded, children, parents)
         parents = [None if s is None else s[0] for s in survivors]
     return trace
@@ -200,7 +207,7 @@ def first_flips(children, ref_sym, mod):
     return flips
 
 
-def last_level_alternatives(trace, mod, r):
+def last_level_alternatives(trace, mod, r, prior=None):
     """Alternatives (a0, a1, ped) by real column (0, 1) and PAM bit, None where there is none."""
     q = pam_points(mod)
     survivors, _, children, _ = trace[1]
@@ -221,22 +228,23 @@ def last_level_alternatives(trace, mod, r):
             continue
         a1, key = flip
         parent = extend(grandparent, 1, a1, key, r)
-        a0, ped = expand(parent, 0, False, q, r)[0]
+        a0, ped = expand(parent, 0, False, q, r, prior)[0]
         column1.append((a0, a1, ped))
     return column0, column1
 
 
-def kbest_vector(r, z, layers, mod, alternative_columns=ALT_COLUMNS, third_lane=True):
+def kbest_vector(r, z, layers, mod, alternative_columns=ALT_COLUMNS, third_lane=True, prior=None):
     """The 30 candidate window slots, slot_index(cycle, lane) for lanes 0 to 2.
 
     A path slot is (path, ped) or None. An alternative slot is None or a tuple of
     ALT_FIELDS entries, each (a0, a1, ped) or None. alternative_columns leaves out
     the alternatives of the other columns and third_lane=False empties lane 2, for
-    comparisons against the search without them.
+    comparisons against the search without them. prior is a vector's prior
+    (model.prior_model), None for a live vector.
     """
     r = [[int(v) for v in row] for row in r]
     z = [int(v) for v in z]
-    trace = kbest_trace(r, z, layers, mod)
+    trace = kbest_trace(r, z, layers, mod, prior)
     slots = [None] * WINDOW_SLOTS
 
     # lane 0, survivors of the last level in pop order
@@ -250,12 +258,12 @@ def kbest_vector(r, z, layers, mod, alternative_columns=ALT_COLUMNS, third_lane=
         level = c + 2
         discarded = trace[level][1]
         if discarded is not None:
-            full = complete(discarded, level, layers, mod, r)
+            full = complete(discarded, level, layers, mod, r, prior)
             slots[2 * c + 1] = (list(full.syms), full.ped)
 
     # lane 1, cycles 7..9, last-level alternatives
     fields = {index: [None] * ALT_FIELDS for index in alternative_slots()}
-    for column, flips in zip(ALT_COLUMNS, last_level_alternatives(trace, mod, r)):
+    for column, flips in zip(ALT_COLUMNS, last_level_alternatives(trace, mod, r, prior)):
         if column not in alternative_columns:
             continue
         for (index, position), alt in zip(ALT_PLACES[column], flips):
@@ -269,7 +277,7 @@ def kbest_vector(r, z, layers, mod, alternative_columns=ALT_COLUMNS, third_lane=
             for rank in THIRD_LANE_RANKS:
                 discarded = ranked_discard(trace, level, rank, r)
                 if discarded is not None:
-                    full = complete(discarded, level, layers, mod, r)
+                    full = complete(discarded, level, layers, mod, r, prior)
                     slots[slot_index(third_lane_cycle(level, rank), 2)] = (list(full.syms), full.ped)
     return slots
 

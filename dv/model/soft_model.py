@@ -171,13 +171,20 @@ def sorted_llrs(cands, layers, mod, scale, nrec):
     return llr
 
 
-def soft_vector(cands, layers, mod, scale, nrec, erase, perm):
+def extrinsic(llr, prior):
+    """A posteriori less a prior, both in the internal format, clipped like every LLR."""
+    return max(-LLR_MAX, min(LLR_MAX, llr - prior))
+
+
+def soft_vector(cands, layers, mod, scale, nrec, erase, perm, prior=None):
     """32 internal LLRs (index l*8+b, original layer l) of one candidate window.
 
     cands holds the window slots as kbest_model.kbest_vector lists them, each (path, ped)
     or None, and in the alternative slots a tuple of (a0, a1, ped) or None. Slot 0 is the
     best path. Further (path, ped) entries may follow the window.
     perm gives the original real column of each sorted real position.
+    prior holds a replay vector's 32 priors in the internal format (index l*8+b), which
+    are subtracted from the LLRs of the active bits, None for a live vector.
     """
     out = [0] * LLR_N
     if erase:
@@ -193,5 +200,8 @@ def soft_vector(cands, layers, mod, scale, nrec, erase, perm):
         if j >= 2 * layers:
             continue
         for t in range(bits_per_component(mod)):
-            out[output_index(column, t)] = llr[j * COLUMN_BITS + t]
+            index = output_index(column, t)
+            out[index] = llr[j * COLUMN_BITS + t]
+            if prior is not None:
+                out[index] = extrinsic(out[index], prior[index])
     return out
