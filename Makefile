@@ -12,7 +12,7 @@ VERILATOR_LINT = verilator --lint-only -Wall -Wno-MULTITOP --top-module slv_top 
 SLANG_LINT = slang --top slv_top -Irtl/include --error-limit=50
 
 .PHONY: all ci lint test test-unit test-top elab mutants synth synth-unit formal clean tools-version order-study \
-  irc-study
+  irc-study prior-study
 
 all: lint test elab
 
@@ -57,6 +57,11 @@ order-study:
 # fixed-point study of the covariance unit, the figures of its chapter
 irc-study:
 	python3 dv/model/irc_study.py
+
+# fixed-point study of the a priori input, the figures of its chapter. It runs for
+# about 8 minutes on three processes, so ci leaves it out
+prior-study:
+	python3 dv/model/prior_study.py --processes 3
 
 mutants:
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.csv --build $(BUILD)/mutants --jobs $(NPROC)

@@ -10,8 +10,8 @@ from model import kbest_model, nrec_model, soft_model
 
 # word lengths chosen by the prior study (dv/model/prior_study.py)
 PRIOR_GAIN_W = 8
-THRESHOLD_FRAC = 1
-RECIP_W = 8
+THRESHOLD_FRAC = 0
+RECIP_W = 3
 
 PRIOR_W = 22
 PRIOR_MAX = (1 << PRIOR_W) - 1
