@@ -3,7 +3,7 @@ from fractions import Fraction
 import numpy as np
 import pytest
 
-from model import float_ref, kbest_model, lane_model, prior_model, prior_study, qr_real_model, soft_model
+from model import float_ref, kbest_model, lane_model, nrec_model, prior_model, prior_study, qr_real_model, soft_model
 
 SEED_ZERO_PRIORS = 6201
 SEED_ORDER = 6202
@@ -24,7 +24,7 @@ def random_codes(rng, shape, gain):
     return prior_study.codes_of(values)
 
 
-def random_tiles(rng, layers, mod, count):
+def random_tiles(rng, layers, count):
     h = random_codes(rng, (count, 4, 4), 0.5)
     h[:, :, layers:] = 0
     y = random_codes(rng, (count, 4, 4), float(rng.uniform(0.3, 2.0)))
@@ -51,7 +51,7 @@ def test_zero_priors_give_the_live_paths_and_llrs():
     vectors = 0
     for layers in range(1, 5):
         for mod in range(4):
-            h, y = random_tiles(rng, layers, mod, TILES_PER_MODE)
+            h, y = random_tiles(rng, layers, TILES_PER_MODE)
             r, z, perm = qr_real_model.qr_batch(h, y, layers, mod)
             for t in range(TILES_PER_MODE):
                 gain = random_gain(rng, mod)
@@ -132,7 +132,8 @@ def test_child_order_against_brute_force_sort():
             # the one rounded term, 16 P / r with frac more fraction bits
             for p in points:
                 exact = Fraction(16 * penalties[p] << frac, diagonal)
-                assert abs(level.units[p] - exact) <= exact * (Fraction(1, 1 << recip_w) + Fraction(RECIPROCAL_ERROR)) + 1
+                relative = Fraction(1, 1 << recip_w) + Fraction(RECIPROCAL_ERROR)
+                assert abs(level.units[p] - exact) <= exact * relative + 1
                 assert level.units[p] < 1 << (prior_model.PRIOR_W + 6 + frac)
     assert inversions > 0
 
@@ -199,7 +200,7 @@ def test_replay_llrs_are_extrinsic():
     clipped = 0
     for n in range(32):
         layers, mod = 1 + n % 4, n // 4 % 4
-        h, y = random_tiles(rng, layers, mod, 1)
+        h, y = random_tiles(rng, layers, 1)
         scale = int(rng.integers(1, 256))
         nrec = soft_model.nrec_code(int(rng.integers(1 << 15, 1 << 16)), int(rng.integers(-2, 6)))
         priors = [random_priors(rng, layers, mod) for _ in range(4)]
@@ -230,7 +231,7 @@ def test_search_with_priors_against_the_float_reference():
         information = prior_study.MUTUAL_INFORMATION[FLOAT_STRENGTH_INDEX]
         r, z, perm, nvar_code, bits, priors = prior_study.make_cell(
             rng, mod, prior_study.SNR_DB[mod][FLOAT_SNR_INDEX], information, FLOAT_TILES)
-        nrec = prior_study.nrec_model.nrec_word(nvar_code)
+        nrec = nrec_model.nrec_word(nvar_code)
         gain = prior_model.prior_gain(mod, prior_study.SCALE, nvar=nvar_code)
         exact = prior_model.exact_gain(mod, prior_study.SCALE, nvar=nvar_code)
         mask = prior_study.active_mask(mod)
