@@ -155,21 +155,21 @@ def float_vector(r, z, perm, mod, nrec, llrs, gain):
 
 def run_cell(job):
     """Bit errors of the reference and of every variant, and extrinsic sign agreements, for one cell."""
-    mod, snr_index, strength_index, tiles = job
-    rng = np.random.default_rng([SEED_PRIOR_STUDY, mod, snr_index, strength_index])
+    mod, snr_index, strength_index, tiles, seed, variants = job
+    rng = np.random.default_rng([seed, mod, snr_index, strength_index])
     r, z, perm, nvar_code, bits, priors = make_cell(rng, mod, SNR_DB[mod][snr_index],
                                                     MUTUAL_INFORMATION[strength_index], tiles)
     nrec = nrec_model.nrec_word(nvar_code)
     exact = prior_model.exact_gain(mod, SCALE, nvar=nvar_code)
     gains = {width: prior_model.prior_gain(mod, SCALE, nvar=nvar_code, gain_w=width)
-             for width in {variant[1] for variant in VARIANTS}}
+             for width in {variant[1] for variant in variants}}
     mask = active_mask(mod)
     sent = sent_bits(bits)[..., mask]
     reference_app = np.zeros(sent.shape)
     reference_ext = np.zeros(sent.shape)
-    app = np.zeros((len(VARIANTS),) + sent.shape)
-    ext = np.zeros((len(VARIANTS),) + sent.shape)
-    unordered = [0] * len(VARIANTS)
+    app = np.zeros((len(variants),) + sent.shape)
+    ext = np.zeros((len(variants),) + sent.shape)
+    unordered = [0] * len(variants)
     for t in range(tiles):
         tile_r = [[int(v) for v in row] for row in r[t]]
         for v in range(4):
@@ -178,29 +178,30 @@ def run_cell(job):
             ref_app, ref_ext = float_vector(tile_r, zv, perm[t], mod, nrec, llrs, exact)
             reference_app[t, v] = np.asarray(ref_app)[mask]
             reference_ext[t, v] = np.asarray(ref_ext)[mask]
-            for n, (_, gain_w, recip_w, frac) in enumerate(VARIANTS):
+            for n, (_, gain_w, recip_w, frac) in enumerate(variants):
                 fixed_app, fixed_ext, late = fixed_vector(tile_r, zv, perm[t], mod, nrec, llrs, gains[gain_w],
                                                           recip_w, frac)
                 app[n, t, v] = np.asarray(fixed_app)[mask]
                 ext[n, t, v] = np.asarray(fixed_ext)[mask]
                 unordered[n] += late
     reference_errors = int(np.count_nonzero((reference_app < 0) != (sent == 1)))
-    errors = [int(np.count_nonzero((app[n] < 0) != (sent == 1))) for n in range(len(VARIANTS))]
+    errors = [int(np.count_nonzero((app[n] < 0) != (sent == 1))) for n in range(len(variants))]
     agree = [int(np.count_nonzero((np.sign(ext[n]) == np.sign(reference_ext)) & (ext[n] != 0)))
-             for n in range(len(VARIANTS))]
+             for n in range(len(variants))]
     return job, sent.size, reference_errors, errors, agree, unordered
 
 
-def study(tiles=TILES, processes=3):
-    jobs = [(mod, s, m, tiles) for mod in MODS for s in range(len(SNR_DB[mod])) for m in range(len(MUTUAL_INFORMATION))]
+def study(tiles=TILES, processes=3, seed=SEED_PRIOR_STUDY, variants=VARIANTS):
+    jobs = [(mod, s, m, tiles, seed, variants)
+            for mod in MODS for s in range(len(SNR_DB[mod])) for m in range(len(MUTUAL_INFORMATION))]
     with Pool(processes) as pool:
         results = pool.map(run_cell, jobs)
 
     # pool the SNRs of each modulation and strength
     cells = {}
-    unordered = np.zeros(len(VARIANTS))
-    for (mod, _, strength, _), bits, reference_errors, errors, agree, late in results:
-        cell = cells.setdefault((mod, strength), [0, 0, np.zeros(len(VARIANTS)), np.zeros(len(VARIANTS))])
+    unordered = np.zeros(len(variants))
+    for (mod, _, strength, *_), bits, reference_errors, errors, agree, late in results:
+        cell = cells.setdefault((mod, strength), [0, 0, np.zeros(len(variants)), np.zeros(len(variants))])
         cell[0] += bits
         cell[1] += reference_errors
         cell[2] += errors
@@ -213,9 +214,9 @@ def meets_rule(bits, reference_errors, errors, agree):
     return agree / bits >= SIGN_AGREEMENT_MIN and errors <= reference_errors * BER_RATIO_MAX
 
 
-def variant_table(cells, unordered):
+def variant_table(cells, unordered, variants=VARIANTS):
     rows = []
-    for n, (label, gain_w, recip_w, frac) in enumerate(VARIANTS):
+    for n, (label, gain_w, recip_w, frac) in enumerate(variants):
         worst_agree = min(cell[3][n] / cell[0] for cell in cells.values())
         ratios = [cell[2][n] / cell[1] if cell[1] else float("inf") for cell in cells.values()]
         passed = all(meets_rule(cell[0], cell[1], cell[2][n], cell[3][n]) for cell in cells.values())
@@ -226,8 +227,8 @@ def variant_table(cells, unordered):
     return list_table(header, rows)
 
 
-def chosen_table(cells):
-    n = [variant[1:] for variant in VARIANTS].index(CHOSEN)
+def chosen_table(cells, variants=VARIANTS):
+    n = [variant[1:] for variant in variants].index(CHOSEN)
     rows = []
     for (mod, strength), (bits, reference_errors, errors, agree) in sorted(cells.items()):
         rows.append((ref.MOD_NAMES[mod], f"{MUTUAL_INFORMATION[strength]:.1f}", bits,
@@ -241,16 +242,25 @@ def main():
     parser.add_argument("--tiles", type=int, default=TILES, help="tiles of four vectors per cell and SNR")
     parser.add_argument("--processes", type=int, default=3)
     parser.add_argument("--counts", help="file for the raw counts of every cell and variant, as JSON")
+    parser.add_argument("--seed", type=int, default=SEED_PRIOR_STUDY, help="first seed of every cell")
+    parser.add_argument("--variants", help="labels of the variants to run, separated by semicolons, all by default")
     args = parser.parse_args()
+    variants = VARIANTS
+    if args.variants:
+        labels = args.variants.split(";")
+        variants = tuple(variant for variant in VARIANTS if variant[0] in labels)
+        if len(variants) != len(labels):
+            parser.error("unknown variant label")
     start = time.time()
-    cells, unordered = study(args.tiles, args.processes)
+    cells, unordered = study(args.tiles, args.processes, args.seed, variants)
     if args.counts:
         Path(args.counts).write_text(json.dumps(
             {f"{mod} {strength}": [cell[0], cell[1], cell[2].tolist(), cell[3].tolist()]
              for (mod, strength), cell in cells.items()}, indent=1))
-    print(variant_table(cells, unordered))
-    print()
-    print(chosen_table(cells))
+    print(variant_table(cells, unordered, variants))
+    if CHOSEN in [variant[1:] for variant in variants]:
+        print()
+        print(chosen_table(cells, variants))
     print()
     print(f"{len(MODS)} modulations, {args.tiles} tiles per cell and SNR, {time.time() - start:.0f} s")
 
