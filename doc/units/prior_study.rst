@@ -413,7 +413,81 @@ bits are chosen. The nearer the reciprocal is to a power of two, the more
 often a parent's children leave slightly out of order, 2.1% of vectors at
 3 bits against 0.9% at 4 bits and none with the wide variant.
 
-The chosen word lengths together give the figures below.
+A second sample from the seed 6110 checks the choice, with the command below
+(95 s on the same machine). The 3-bit reciprocal meets the rule again, with
+31,969 of 32,000 signs in its worst cell (16-QAM, information 0.3), and the
+2-bit reciprocal misses it at 99.860%.
+
+``python3 dv/model/prior_study.py --seed 6110 --variants "wide;reciprocal 2;reciprocal 3;gain 8, reciprocal 2, fraction 0;gain 8, reciprocal 3, fraction 0;gain 8, reciprocal 4, fraction 0"``
+
+.. list-table:: Second sample, seed 6110
+   :header-rows: 1
+
+   * - Variant
+     - Gain bits
+     - Reciprocal bits
+     - Threshold fraction
+     - Sign agreement, worst cell
+     - BER ratio, worst cell
+     - Meets the rule
+     - Survivors out of order
+   * - wide
+     - 16
+     - 16
+     - 6
+     - 99.922%
+     - 1.0016
+     - yes
+     - 0.00%
+   * - reciprocal 2
+     - 16
+     - 2
+     - 6
+     - 99.860%
+     - 1.0040
+     - no
+     - 3.91%
+   * - reciprocal 3
+     - 16
+     - 3
+     - 6
+     - 99.910%
+     - 1.0031
+     - yes
+     - 1.93%
+   * - gain 8, reciprocal 2, fraction 0
+     - 8
+     - 2
+     - 0
+     - 99.875%
+     - 1.0034
+     - no
+     - 3.88%
+   * - gain 8, reciprocal 3, fraction 0
+     - 8
+     - 3
+     - 0
+     - 99.903%
+     - 1.0031
+     - yes
+     - 2.00%
+   * - gain 8, reciprocal 4, fraction 0
+     - 8
+     - 4
+     - 0
+     - 99.894%
+     - 1.0016
+     - no
+     - 1.02%
+
+On this sample the combination with a 4-bit reciprocal misses the rule
+(99.894%) while the 3-bit one meets it, and the wide variant reaches only
+99.922%. The rule's limit therefore lies within a few hundredths of a percent
+of what the LLR formats of the soft-output unit allow on their own, and
+between reciprocal widths of 3 bits and more the outcome is set by sampling
+noise, not by the width. The gain's effect is larger than that noise.
+
+The chosen word lengths together give the figures below on the first sample.
 
 .. list-table:: Chosen word lengths (8, 3 and 0) by cell, two SNRs pooled
    :header-rows: 1
