@@ -342,8 +342,9 @@ class StatsModel:
             for commit, cycle in zip(commits, commit_cycles):
                 commit["exact"] = cycle
         else:
+            # a held commit comes later than its due cycle, so the top model passes the observed one on
             for commit in commits:
-                commit["exact"] = commit["cycle"] + COMMIT_OFFSET[commit["kind"]]
+                commit["exact"] = commit.get("observed", commit["cycle"] + COMMIT_OFFSET[commit["kind"]])
 
         self._reset_state()
         self.published = []

@@ -1,3 +1,4 @@
+import copy
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -111,10 +112,16 @@ class _Bank:
     whitening: dict = field(default_factory=dict)
 
     def retag(self, slot):
+        """Valid bits cleared; the noise reciprocals are not valid bits and stay."""
         self.slot = slot & 0xFF
         self.tiles = {}
-        self.nvar = {}
         self.whitening = {}
+
+    def contents(self):
+        return self.slot, self.tiles, self.nvar, self.whitening
+
+    def restore(self, contents):
+        self.slot, self.tiles, self.nvar, self.whitening = contents
 
 
 @dataclass
@@ -129,7 +136,8 @@ class BankSwap:
     """A bank swap at a commit, in the cycle in which the commit became due.
 
     abandoned is the PRB of a covariance packet that was partly taken then, or None,
-    and written the PRBs whose whitening entries the new active bank holds.
+    and written the PRBs whose whitening entries the new active bank holds. commit is
+    the cycle of the commit itself when the run was given the observed commits, else None.
     """
     cycle: int
     slot: int
@@ -137,6 +145,7 @@ class BankSwap:
     abandoned: int = None
     written: tuple = ()
     epoch: int = 0
+    commit: int = None
 
 
 COUNTER_INDEX = {"INVALID_DESC": spec.SLV_CNT_INVALID_DESC, "SLOT_SKIPPED": spec.SLV_CNT_SLOT_SKIPPED,
@@ -390,6 +399,10 @@ class TopModel(EventConditions):
         self.stats = StatsModel()
         self.conditions = []
         self.spans = []
+        self.observed_commits = None
+        self.claimed_commits = set()
+        self.commit_windows = []
+        self.resets = ()
         self._reset_state(epoch=0)
 
     # state
@@ -415,8 +428,10 @@ class TopModel(EventConditions):
         self.read_bank = _Bank(0xFF)
         self.swap_due = None
         self.swap_kind = None
+        self.undo = None
         self.irc_abandoned = None
         self.ch_drop_until_sop = True
+        self.ch_cov_packet = False
         self.ch_count = 0
         self.ch_sop = None
         self.ch_late_packet = None
@@ -475,13 +490,15 @@ class TopModel(EventConditions):
 
     def _slot_next_write(self, data):
         self.slot_next = data & 0xFF
-        if self.pending is None and self.swap_due is None:
-            self.write_bank.slot = self.slot_next
+        if self.pending is None and self.swap_due is None and self.write_bank.slot != self.slot_next:
+            self.write_bank.retag(self.slot_next)
 
     # timing controller
     def _strobe(self, strobe):
         if self.swap_due is not None:
             self._swap()
+        if strobe.slot and self._held_past(strobe.cycle):
+            self._undo_commit()
         self.symbol_strobes += 1
         if strobe.slot:
             self.slot_strobes += 1
@@ -512,7 +529,10 @@ class TopModel(EventConditions):
         if self.active is None or self.active_sym13_done:
             self._commit(cycle, "between symbols", kind)
 
-    def _commit(self, cycle, why, kind):
+    def _commit(self, cycle, why, kind, due=None):
+        self.undo = dict(pending=self.pending, active=self.active, last_started=self.last_started,
+                         sym13_done=self.active_sym13_done, invalid=self.counters["INVALID_DESC"],
+                         stats=len(self.stats.commits))
         self.stats.commit(cycle, self.active, self.epoch, why, self.strobe_log)
         table = self.pending
         entries = []
@@ -529,10 +549,64 @@ class TopModel(EventConditions):
         self.last_started = -1
         self.active_sym13_done = False
         self.commits.append((cycle, table.slot, why))
-        self.swap_due = cycle + COMMIT_DUE[kind]
+        self.swap_due = cycle + COMMIT_DUE[kind] if due is None else due
         self.swap_kind = kind
         if self.swap_due <= cycle:
             self._swap()
+
+    def _waiting_due(self, beat):
+        """Due cycle of a commit for a waiting first beat: the latest of the beat's first offer, the cycle
+        after the capture and the cycle after the last symbol ended.
+
+        Without the observed commits or the offer in the log, or after an early end whose erased tiles
+        still issue, it is the cycle before the handshake, which is exact when the commit is not held.
+        """
+        latest = beat.cycle + COMMIT_DUE["waiting"]
+        offered = getattr(beat, "offered", None)
+        span = self.spans[-1] if self.spans and self.spans[-1].epoch == self.epoch else None
+        unknown_end = span is not None and (span.end is None or span.erased)
+        if self.observed_commits is None or offered is None or unknown_end:
+            return latest
+        due = max(offered, self.strobe_log[self.pending.strobe_index][0] + COMMIT_DUE["strobe"])
+        if span is not None:
+            due = max(due, span.end + 1)
+        return min(due, latest)
+
+    # observed commits
+    def _claim_commit(self, due):
+        """The first observed commit at or after `due` in this epoch that no earlier swap took."""
+        for cycle in self.observed_commits:
+            if cycle >= due and cycle not in self.claimed_commits and _epoch_of(cycle, self.resets) == self.epoch:
+                self.claimed_commits.add(cycle)
+                return cycle
+        return None
+
+    def _held_past(self, cycle):
+        """Whether the latest commit was still held at the slot strobe of `cycle`, so the strobe replaces its table.
+
+        The capture follows the strobe by one cycle, and no commit falls in a capture cycle.
+        """
+        if self.observed_commits is None or self.undo is None or "banks" not in self.undo:
+            return False
+        swap = self.swaps[-1] if self.swaps else None
+        return swap is not None and swap.epoch == self.epoch and swap.commit is not None and swap.commit > cycle
+
+    def _undo_commit(self):
+        """Take back a commit that the design still held when the next slot strobe came."""
+        undo = self.undo
+        self.undo = None
+        swap = self.swaps.pop()
+        self.claimed_commits.discard(swap.commit)
+        self.read_bank, self.write_bank = undo["banks"]
+        self.read_bank.restore(undo["read_contents"])
+        self.ch_irc, self.irc_abandoned = undo["irc"]
+        self.pending = undo["pending"]
+        self.active = undo["active"]
+        self.last_started = undo["last_started"]
+        self.active_sym13_done = undo["sym13_done"]
+        self.counters["INVALID_DESC"] = undo["invalid"]
+        del self.stats.commits[undo["stats"]:]
+        self.commits.pop()
 
     def _swap(self):
         """The banks swap where the commit became due.
@@ -543,16 +617,33 @@ class TopModel(EventConditions):
         """
         cycle = self.swap_due
         self.swap_due = None
+        if self.undo is not None:
+            self.undo.update(banks=(self.read_bank, self.write_bank), read_contents=self.read_bank.contents(),
+                             irc=(copy.deepcopy(self.ch_irc), self.irc_abandoned))
         abandoned = self._irc_abandon()
         self.read_bank, self.write_bank = self.write_bank, self.read_bank
         self.write_bank.retag(self.slot_next)
-        self.swaps.append(BankSwap(cycle, self.read_bank.slot, self.swap_kind, abandoned,
-                                   tuple(sorted(self.read_bank.whitening)), self.epoch))
+        swap = BankSwap(cycle, self.read_bank.slot, self.swap_kind, abandoned, tuple(sorted(self.read_bank.whitening)),
+                        self.epoch)
+        self.swaps.append(swap)
+        if self.observed_commits is None:
+            self.commit_windows.append((cycle, None, swap.slot, self.epoch))
+            return
+        swap.commit = self._claim_commit(cycle)
+        self.commit_windows.append((cycle, swap.commit, swap.slot, self.epoch))
+        bound = commit_hold_max()
+        if swap.commit is None:
+            self.violations.append(f"no commit observed for the commit of slot {swap.slot} due in cycle {cycle}")
+        elif bound is None:
+            self.violations.append("SLV_IRC_COMMIT_HOLD_MAX is not defined in slv_irc.vh, so the hold is not bounded")
+        elif swap.commit - cycle > bound:
+            self.violations.append(f"commit of slot {swap.slot} in cycle {swap.commit}, {swap.commit - cycle} cycles "
+                                   f"after it became due in cycle {cycle}, more than SLV_IRC_COMMIT_HOLD_MAX = {bound}")
+        if swap.commit is not None and self.undo is not None and self.undo["stats"] < len(self.stats.commits):
+            self.stats.commits[self.undo["stats"]]["observed"] = swap.commit
 
     # channel store
     def _channel_beat(self, beat):
-        if self.swaps and self.swaps[-1].epoch == self.epoch and beat.cycle == self.swaps[-1].cycle:
-            self.violations.append(f"channel beat taken in cycle {beat.cycle}, in which the commit is due")
         if self.ch_drop_until_sop and not beat.sop:
             return
         self.ch_drop_until_sop = False
@@ -561,18 +652,22 @@ class TopModel(EventConditions):
             self.ch_count = 0
             self.ch_sop = beat
             self.ch_rows = []
-            if self.ch_irc is not None and (self.ch_irc["taken"] or self.ch_irc["beats"]):
-                self._irc_emit(good=False)
-            self.ch_irc = None
-            if getattr(beat, "cov", False):
-                self.ch_irc = {"first": beat.first_tile, "ordinal": 0, "taken": 0, "named_ok": True, "words": [],
-                               "cexp": 0, "control": 0, "beats": 0, "fields_ok": True, "rows": [], "tiles": [],
-                               "entry": None, "discard": False}
+            self.ch_cov_packet = getattr(beat, "cov", False)
         elif self.ch_sop is None:
             return
         else:
             self.ch_count += 1
         difference = (beat.slot - self._write_slot()) & 0xFF
+        # the admission drops a late beat of a covariance packet, so the covariance unit never sees it
+        reaches_unit = not (self.ch_cov_packet and difference >= 128)
+        if beat.sop and reaches_unit:
+            if self.ch_irc is not None and (self.ch_irc["taken"] or self.ch_irc["beats"]):
+                self._irc_emit(good=False)
+            self.ch_irc = None
+            if self.ch_cov_packet:
+                self.ch_irc = {"first": beat.first_tile, "ordinal": 0, "taken": 0, "named_ok": True, "words": [],
+                               "cexp": 0, "control": 0, "beats": 0, "fields_ok": True, "rows": [], "tiles": [],
+                               "entry": None, "discard": False}
         if difference == 0:
             if beat.sop:
                 self.write_bank.nvar[beat.alloc] = beat.nvar
@@ -600,7 +695,8 @@ class TopModel(EventConditions):
                 f"holds slot {self._write_slot()}, it must wait")
         if beat.last:
             self.ch_sop = None
-            self.ch_irc = None
+            if reaches_unit:
+                self.ch_irc = None
 
     # covariance unit, after the admission
     def _irc_beat(self, beat):
@@ -728,10 +824,14 @@ class TopModel(EventConditions):
             if self.pending is None:
                 self.violations.append(f"symbol {index} started in cycle {beat.cycle} with no table to commit")
                 return False
-            self._commit(beat.cycle, f"symbol {index} waiting", "waiting")
+            self._commit(beat.cycle, f"symbol {index} waiting", "waiting", self._waiting_due(beat))
         elif not self._strobe_seen(index, beat.cycle):
             self.violations.append(f"symbol {index} of slot {self.active.slot} started in cycle {beat.cycle} "
                                    "before its strobe")
+        swap = self.swaps[-1] if self.swaps and self.swaps[-1].epoch == self.epoch else None
+        if self.last_started < 0 and swap is not None and swap.commit is not None and beat.cycle <= swap.commit:
+            self.violations.append(f"symbol {index} of slot {self.active.slot} started in cycle {beat.cycle}, "
+                                   f"not after its commit in cycle {swap.commit}")
         if index != self.last_started + 1:
             self.counters["SYM_SEQ"] += 1
             self._ev_condition(beat.cycle, spec.SLV_LOG_SYM_SEQ, slot=self.active.slot, symbol=index)
@@ -865,8 +965,18 @@ class TopModel(EventConditions):
             self._eager_commit(beat.cycle)
 
     # replay
-    def run(self, apb_log=(), strobes=(), re_beats=(), ch_beats=(), resets=()):
-        """Replay the logs and return the predicted beats in order."""
+    def run(self, apb_log=(), strobes=(), re_beats=(), ch_beats=(), resets=(), commits=None):
+        """Replay the logs and return the predicted beats in order.
+
+        commits, when given, lists every commit cycle the test observed. Each swap then takes the
+        first one at or after its due cycle, no channel beat may be taken from the due cycle up to
+        and including the commit, the commit must come within SLV_IRC_COMMIT_HOLD_MAX cycles, a slot
+        strobe before a held commit replaces its table, and the statistics follow the commit.
+        """
+        self.resets = resets
+        if commits is not None:
+            self.observed_commits = sorted(commits)
+            self.claimed_commits = set()
         events = []
         for low, _release, ready in resets[1:]:
             events.append((low, 9, "reset", ready))
@@ -906,7 +1016,28 @@ class TopModel(EventConditions):
                 self._apb_write(payload.addr, payload.data, payload.strb)
         if self.swap_due is not None:
             self._swap()
+        if self.observed_commits is not None:
+            for cycle in self.observed_commits:
+                if cycle not in self.claimed_commits:
+                    self.violations.append(f"commit observed in cycle {cycle} where none was due")
+        self._check_commit_windows(ch_beats, resets)
         return self.expected_beats()
+
+    def _check_commit_windows(self, ch_beats, resets):
+        """No channel beat from the cycle in which a commit became due up to and including the commit.
+
+        A commit for a waiting symbol is known only at that symbol's first beat, so the beats are
+        checked after the replay. Without the observed commits only the due cycle is checked.
+        """
+        for due, commit, slot, epoch in self.commit_windows:
+            for beat in ch_beats:
+                if _epoch_of(beat.cycle, resets) != epoch:
+                    continue
+                if commit is None and beat.cycle == due:
+                    self.violations.append(f"channel beat taken in cycle {beat.cycle}, in which the commit is due")
+                elif commit is not None and due <= beat.cycle <= commit:
+                    self.violations.append(f"channel beat taken in cycle {beat.cycle}, while the commit of slot {slot} "
+                                           f"was due (cycles {due} to {commit})")
 
     # output
     def tile_llrs(self, tile):
