@@ -4,7 +4,6 @@ from types import SimpleNamespace
 
 import cocotb
 import numpy as np
-import pytest
 from cocotb.triggers import RisingEdge
 
 from model import spec_constants as spec
@@ -770,9 +769,6 @@ def test_irc_hold_statistics_page():
     run("irc_hold_statistics_page", SEED_PAGE_AFTER_HOLD)
 
 
-@pytest.mark.xfail(strict=True, reason="the whitening store keeps the write bank's valid bits over a retag, so the "
-                   "PRB written before a SLOT_NEXT load is not counted as an IRC mismatch (IRC_MISMATCH reads 6, "
-                   "model 9); the clear of those bits on a retag is being added to the design")
 def test_irc_retag_with_whole_prb_inside():
     run("irc_retag_with_whole_prb_inside", SEED_RETAG_WHOLE_PRB)
 
