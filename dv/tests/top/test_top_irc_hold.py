@@ -636,13 +636,14 @@ async def irc_hold_statistics_page(dut):
     whitened = Allocation(0x7F9, 30, 1, layers=2, mod=QAM16, irc=True)
     errors = []
 
-    # slot 0 with one plain allocation detected in symbol 0
+    # slot 0 with one plain allocation detected in symbol 13, which ends the slot before the next strobe
     await env.apb.program_slot([measured])
     env.ch.send_packet(**scenario.packet(0, measured, 0))
     await env.ch.wait_idle(40000)
-    send_symbol(env, scenario, [measured], 0, 0)
+    send_symbol(env, scenario, [measured], 0, 13)
     first = env.clock.cycle() + 10
-    env.timer.schedule(first, slot=True)
+    for symbol in range(spec.SYMBOLS_PER_SLOT):
+        env.timer.schedule(first + STROBE_SPACING * symbol, slot=symbol == 0)
     env.re.pacing.open_cycle = first + 1
     env.re.pacing.hold = False
     await env.re.wait_idle(40000)
@@ -676,6 +677,9 @@ async def irc_hold_statistics_page(dut):
                     "model pages %s", strobe, due, commit, commit - due, pages)
     if commit - due < 3:
         errors.append(f"the commit was held only {commit - due} cycles, too few to tell the page's cycle apart")
+    swaps = [(swap.kind, swap.cycle) for swap in board.model.swaps]
+    if swaps[-1:] != [("strobe", due)]:
+        errors.append(f"model swaps {swaps}, expected the last one due at the strobe in cycle {due}")
     if pages != [(0, commit, place)]:
         errors.append(f"model pages {pages}, expected the page of slot 0 committed in cycle {commit} and placed in "
                       f"cycle {place}")
