@@ -27,6 +27,7 @@ SEED_DEFERRED_ABANDONED = 7306
 SEED_SECOND_STROBE = 7307
 SEED_PAGE_AFTER_HOLD = 7308
 SEED_RETAG_WHOLE_PRB = 7309
+SEED_WAITING_SYMBOL0 = 7310
 
 QPSK, QAM16, QAM64 = spec.SLV_MOD_QPSK, spec.SLV_MOD_QAM16, spec.SLV_MOD_QAM64
 LOAD_SHIFT = 4
@@ -560,6 +561,65 @@ async def irc_hold_deferred_commit_abandoned(dut):
 
 
 @cocotb.test()
+async def irc_hold_waiting_symbol0(dut):
+    env, scenario = await bring_up(dut, SEED_WAITING_SYMBOL0)
+    old = Allocation(0x7F4, 0, 2, layers=2, mod=QAM16)
+    whitened = Allocation(0x7F5, 30, 2, layers=2, mod=QAM16, irc=True)
+    errors = []
+
+    # slot 0 detected in symbol 0 alone, so its symbol 13 never ends
+    await env.apb.program_slot([old])
+    env.ch.send_packet(**scenario.packet(0, old, 0))
+    await env.ch.wait_idle(40000)
+    send_symbol(env, scenario, [old], 0, 0)
+    first = env.clock.cycle() + 10
+    env.timer.schedule(first, slot=True)
+    env.re.pacing.open_cycle = first + 1
+    env.re.pacing.hold = False
+    await env.re.wait_idle(40000)
+
+    # slot 1's strobe after its IRC packet with its symbol 0 waiting, and a late packet offered from the due cycle
+    await env.apb.program_slot([whitened])
+    beats = env.ch.send_irc_packet(**scenario.irc_packet(0, whitened, 1))
+    env.re.pacing.hold = True
+    send_symbol(env, scenario, [whitened], 1, 0)
+    status = []
+    taken = await env.ch.wait_taken(beats[-1])
+    cocotb.start_soon(poll_status(env, taken + 1, taken + commit_hold_max() + 12, status))
+    strobe = await strobe_after(env, beats[-1])
+    due = strobe + COMMIT_DUE["strobe"]
+    env.ch.pacing.open_cycle = due
+    late_packet = env.ch.send_irc_packet(**scenario.irc_packet(0, whitened, 0, covariance=other_covariance))
+    await env.re.wait_idle(40000)
+    await env.ch.wait_idle(40000)
+    await env.wait_llr_idle()
+
+    commit = commit_window(env, due, errors, symbol0_after=strobe)
+    board, counters, records = await finish(env, errors)
+    cocotb.log.info("measured: slot strobe in cycle %d, commit due in cycle %d, commit in cycle %s (held %s cycles), "
+                    "first beat of the late packet in cycle %s", strobe, due, commit,
+                    None if commit is None else commit - due, late_packet[0].cycle)
+    cocotb.log.info("measured: counters %s, STATUS reads %s", counters, [(c, hex(w)) for c, w in status])
+
+    # the model takes the commit as due for the waiting symbol 0 from the cycle after the capture
+    swaps = [(swap.kind, swap.cycle, swap.commit) for swap in board.model.swaps]
+    if swaps[-1:] != [("waiting", due, commit)]:
+        errors.append(f"model swaps {swaps}, expected the last one for the waiting symbol 0 due in cycle {due}")
+    if commit is not None and commit == due:
+        errors.append(f"the commit was not held (due and taken in cycle {due}), so the case was missed")
+    if commit is not None:
+        errors += status_errors(status, strobe, commit)
+        if late_packet[0].cycle != commit + 1:
+            errors.append(f"first beat of the late packet taken in cycle {late_packet[0].cycle}, expected "
+                          f"{commit + 1}, the cycle after the commit")
+    check_prbs(board, whitened, range(whitened.prb_count), errors, slot=1)
+    if any(t.erase for t in tiles_of(board, old.rnti)):
+        errors.append("slot 0's plain allocation has erased tiles")
+    check_counters(counters, {"LATE_CHAN": 1, "ERASED_TILE": 0, "IRC_MISMATCH": 0, "COV_MISPLACED": 0}, errors)
+    report(errors)
+
+
+@cocotb.test()
 async def irc_hold_second_slot_strobe(dut):
     env, scenario = await bring_up(dut, SEED_SECOND_STROBE)
     whitened = Allocation(0x7F0, 30, 1, layers=3, mod=QAM64, irc=True)
@@ -763,6 +823,10 @@ def test_irc_hold_deferred_commit_held():
 
 def test_irc_hold_deferred_commit_abandoned():
     run("irc_hold_deferred_commit_abandoned", SEED_DEFERRED_ABANDONED)
+
+
+def test_irc_hold_waiting_symbol0():
+    run("irc_hold_waiting_symbol0", SEED_WAITING_SYMBOL0)
 
 
 def test_irc_hold_second_slot_strobe():
