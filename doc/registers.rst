@@ -367,7 +367,8 @@ A listed entry ``e`` is invalid when any of the following holds:
   ``e − 1`` as written, whether or not entry ``e − 1`` is itself valid.
 
 Each invalid entry adds 1 to counter INVALID_DESC at the commit and sets
-IRQ_STATUS bit INVALID_DESC. Every commit sets IRQ_STATUS bit COMMIT.
+IRQ_STATUS bit INVALID_DESC. Every commit sets IRQ_STATUS bit COMMIT at the
+edge that ends the commit cycle.
 
 Deadlines
 ~~~~~~~~~

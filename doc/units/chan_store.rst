@@ -151,6 +151,16 @@ tiles of its PRBs stay invalid, so the ingest erases them. A retag is handled
 as before. A PRB whose tag no longer matches the write bank after a retag does
 not hold the commit, and its beats are not written.
 
+While a whole PRB is in the drain, ``slv_irc`` keeps taking the next PRB's
+covariance beats and its tile beats up to the eleventh, so a commit that
+becomes due during a hold usually abandons that next PRB as well.
+
+A slot strobe that replaces the pending table while the commit is held ends
+the hold, because its retag leaves no PRB tagged for the write bank. The
+commit is not due in the capture cycle and takes place in the next cycle,
+within ``SLV_IRC_COMMIT_HOLD_MAX`` cycles of the cycle in which the replaced
+table's commit became due.
+
 Whitening store
 ---------------
 
