@@ -435,7 +435,9 @@ stays with the entry when the entry moves to the previous table. The ingest
 reads the noise variance code of the allocation from the source bank of the
 channel store, forms the mantissa and the exponent without ``2e`` from the
 latch, and adds ``2e`` of each tile's PRB for an IRC tile when it assembles
-the tile's descriptor. The scale reciprocal is formed once per entry rather
+the tile's descriptor. The entry and channel store reads and three stages of
+products and normalization fit in the ``SLV_RPL_START_LAT`` cycles before
+``h``. The scale reciprocal is formed once per entry rather
 than per replay, because a replay's start should not wait for a reciprocal
 unit.
 
@@ -603,7 +605,9 @@ Where requests meet
    * - Replay dropped (invalid, not admitted or section error) with its packet
        at the head
      - the packet is dropped too when it carries the replay's sequence number
-       at ``h`` (invalid, section error) or was joined (not admitted)
+       in the cycle of the replay's first-beat handshake (invalid, section
+       error), or when it was joined (not admitted, or a section error after
+       the join)
    * - Replay in progress at a symbol strobe (first beat taken, last tile not
        issued)
      - cut. Tiles issued up to and including the strobe cycle are normal. The
@@ -1351,10 +1355,11 @@ before the RTL of the units named.
      - Fix
      - Covered by
    * - P1
-     - Vector 0 enters the search in the QR's last cycle, and the root's F1
-       stage compares with its thresholds two cycles later, level 7 about six
-       cycles later. Rows 6 and 7 of R, whose diagonals those levels need, are
-       final only after step 8 of the QR, two cycles before. The model takes
+     - Vector 0 enters the search in the cycle of ``qr_out_valid``, and the
+       root's F1 stage compares with its thresholds two cycles later, level 7
+       about six cycles later. Rows 6 and 7 of R, whose diagonals those
+       levels need, are final only after step 8 of the QR, two cycles
+       before. The model takes
        the diagonal's reciprocal from the Newton-Raphson unit (three stages)
        on the final R and then needs ``u`` and an exact division by
        ``p' − p``, about seven cycles before the level can add the midpoint.
@@ -1362,7 +1367,8 @@ before the RTL of the units named.
        late, and the latency cannot grow.
      - High
      - Open. Proposed: take the 3-bit reciprocal of every sorted position
-       from the QR front end's pivot diagonal, known by cycle 28, so that the
+       from the QR front end's pivot diagonal, known by cycle 28 of the
+       QR, so that the
        offsets are ready when vector 0 enters, and keep only the midpoint sum
        and the zero test in the level. The model and the study must follow
        the new reciprocal before the K-best RTL.
