@@ -29,6 +29,10 @@ SEED_CHAN_HOLD_MID_PRB = 3309
 SEED_CHAN_HOLD_LAST_BEAT = 3320
 SEED_CHAN_HOLD_SWEEP = 3321
 SEED_CHAN_HOLD_PAUSES = 3322
+SEED_CHAN_HOLD_RETAG = 3323
+SEED_CHAN_HOLD_DROPPED = 3324
+SEED_CHAN_HOLD_PAST_END = 3325
+SEED_CHAN_HOLD_RETAG_SAME = 3326
 
 # nearest even period in picoseconds, the clock generator needs equal halves
 CLOCK_PS = 2714
@@ -44,6 +48,9 @@ TILES_PER_PRB = spec.SLV_TILES_PER_PRB
 PRB_BEATS = spec.SLV_COV_BEATS + TILES_PER_PRB * ROWS
 CHANNEL_SCALE = 4.0 * (1 << spec.SLV_SAMPLE_FRAC) / np.sqrt(2)
 COMMIT_LIMIT = 2000
+
+# cycles of a hold before the capture that replaces the pending table
+REPLACE_AFTER_DUE = 10
 
 
 class ChanBench:
@@ -80,6 +87,7 @@ class ChanBench:
         self.misplaced = 0
         self.irc_mode = False
         self.expected_tiles = None
+        self.captures = []
         self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_ch"), dut.clk, dut.rst_n,
                                       reset_active_level=False)
         self.source.log.setLevel(logging.WARNING)
@@ -130,17 +138,25 @@ class ChanBench:
 
             # slot controls, the commit stays due until the store releases it as the top level does
             retag = 0
+            capture = None
             if self.pulse == "commit":
                 self.due = True
             elif self.pulse in ("retag", "retag_same"):
                 retag = 1
                 if self.pulse == "retag":
                     self.wr_slot = (self.wr_slot + 1) % 256
+            elif self.pulse in ("replace", "replace_same"):
+                # a capture that replaces the pending table: the commit is not due in its cycle and the
+                # write bank takes its new slot number at the end of it, as the timing controller does
+                retag = 1
+                capture = self.pulse
+                self.captures.append(cycle)
             self.pulse = None
             first_due = self.due and self.due_cycle is None
             if first_due:
                 self.due_cycle = cycle
-            dut.tm_commit_due.value = int(self.due)
+            due_now = self.due and capture is None
+            dut.tm_commit_due.value = int(due_now)
             dut.tm_wr_retag.value = retag
             dut.tm_wr_slot.value = self.wr_slot
 
@@ -156,7 +172,7 @@ class ChanBench:
                 self.read_checks[cycle + READ_LATENCY] = read
 
             await Timer(1, "ps")
-            commit = int(self.due and not int(dut.cs_irc_hold.value))
+            commit = int(due_now and not int(dut.cs_irc_hold.value))
             dut.tm_commit.value = commit
             await ReadOnly()
             if first_due:
@@ -168,7 +184,7 @@ class ChanBench:
                 diff = slot_diff(field(tuser, SLOT_LSB, SLOT_W), self.wr_slot)
                 in_packet = self.in_packet or field(tuser, SOP_LSB, 1)
                 waits = in_packet and 0 < diff < LATE_LIMIT
-                expect_ready = self.port_en and not self.due and not retag and not waits
+                expect_ready = self.port_en and not due_now and not retag and not waits
                 tready = int(dut.s_ch_tready.value)
                 # the covariance unit may hold beats back on top of the rule
                 if self.irc_mode:
@@ -199,6 +215,8 @@ class ChanBench:
             self.misplaced += int(dut.cs_ev_cov_misplaced.value)
             if retag:
                 self.log.append(("retag",))
+            if capture == "replace":
+                self.wr_slot = (self.wr_slot + 1) % 256
             self.late_pulses += int(dut.cs_ev_late_chan.value)
             if int(dut.cs_ev_late_chan.value):
                 self.late_records.append((int(dut.cs_ev_alloc.value), int(dut.cs_ev_slot.value)))
@@ -693,6 +711,136 @@ async def hold_random_pauses(dut):
     await end_of_hold_tests(bench, abandoned)
     dut._log.info("worst hold %d cycles with pauses, bound %d", worst, HOLD_MAX)
 
+
+
+def damaged_tile_field(beats, index):
+    """The beats with the tile field of beat `index` moved to the next tile, which drops its PRB."""
+    tdata, tuser = beats[index]
+    step = 1 << spec.SLV_CU_TILE_LSB
+    return beats[:index] + [(tdata, tuser + step)] + beats[index + 1:]
+
+
+async def commit_case(bench, beats, due_after, written, expected_tiles, late_events):
+    """Send `beats` of an IRC packet, make the commit due after `due_after` of them are taken and check the hold
+    rule against the PRBs the rule writes, {prb: entry}, and the tiles it leaves valid. Returns (due, commit)."""
+    bench.irc_mode = True
+    taken_before = len(bench.accepted)
+    commits_before = len(bench.commits)
+    writes_before = len(bench.ws_writes)
+    late_before = bench.late_pulses
+    bench.source.set_pause_generator(iter(lambda: False, None))
+    bench.due_after = taken_before + due_after
+    await bench.send(beats)
+    await bench.wait_commit(commits_before + 1)
+    await bench.source.wait()
+    await bench.cycles(4)
+    due, commit = bench.commits[-1]
+
+    cycles = bench.accept_cycles[taken_before:]
+    assert not [cycle for cycle in cycles if due <= cycle <= commit], "a beat was taken while the commit was due"
+    writes = bench.ws_writes[writes_before:]
+    assert {prb: entry for _, prb, entry in writes} == written, "whitening writes differ from the rule"
+    assert len(writes) == len(written), "a whitening entry was written twice"
+    last_write = max([cycle for cycle, _, _ in writes], default=due - 1)
+    assert commit == max(due, last_write + 1), f"commit at {commit}, due at {due}, last PRB written at {last_write}"
+    assert commit - due <= HOLD_MAX, f"commit {commit - due} cycles after it became due"
+    assert bench.late_pulses - late_before == late_events, "late packet events"
+    await bench.check_tiles(expected_tiles)
+    return due, commit
+
+
+@cocotb.test()
+async def hold_dropped_prb_in_drain(dut):
+    """A PRB taken whole but dropped for a wrong tile field never holds the commit, though it waits for its
+    factorization in the drain when the commit becomes due."""
+    bench = ChanBench(dut, SEED_CHAN_HOLD_DROPPED)
+    await bench.start()
+    alloc, nvar, first_tile = 5, 0x0700, 60
+    prbs = [IrcPrb(bench.rng, nvar, alloc) for _ in range(2)]
+    beats = irc_beats(prbs, alloc, first_tile, nvar, bench.wr_slot)
+    # tile beat 5 of PRB 0 names the wrong tile, the factorization has already started
+    beats = damaged_tile_field(beats, spec.SLV_COV_BEATS + 5)
+    await commit_case(bench, beats, PRB_BEATS, {}, {}, late_events=1)
+    assert bench.due_states[-1] == "no whole prb"
+    assert bench.commits[-1][0] == bench.commits[-1][1], "the dropped PRB held the commit"
+    await end_of_hold_tests(bench, 1)
+
+
+@cocotb.test()
+async def hold_past_last_prb(dut):
+    """PRB 273 taken whole is whitened but never written, so it does not hold the commit; PRBs 271 and 272 are
+    written first."""
+    bench = ChanBench(dut, SEED_CHAN_HOLD_PAST_END)
+    await bench.start()
+    alloc, nvar = 6, 0x0A00
+    first_prb = spec.SLV_NUM_PRB - 2
+    first_tile = TILES_PER_PRB * first_prb
+    prbs = [IrcPrb(bench.rng, nvar, alloc) for _ in range(3)]
+    beats = irc_beats(prbs, alloc, first_tile, nvar, bench.wr_slot)
+    written = {first_prb + index: prbs[index].entry for index in range(2)}
+    tiles = {first_tile + TILES_PER_PRB * index + offset: prbs[index].whitened[offset]
+             for index in range(2) for offset in range(TILES_PER_PRB)}
+    assert max(tiles) == NUM_TILE - 1
+    due, commit = await commit_case(bench, beats, 3 * PRB_BEATS, written, tiles, late_events=0)
+    assert commit == due, f"PRB {spec.SLV_NUM_PRB} held the commit from {due} to {commit}"
+    await end_of_hold_tests(bench, 0)
+
+
+async def replace_during_hold(bench, pulse):
+    """An IRC packet whose PRB 0 holds the commit, and a capture that replaces the pending table while it does.
+
+    Returns the PRBs, the capture cycle, the commit and the whitening writes and late events from the packet."""
+    bench.irc_mode = True
+    alloc, nvar, first_tile = 4, 0x0900, 90
+    prbs = [IrcPrb(bench.rng, nvar, alloc) for _ in range(3)]
+    beats = irc_beats(prbs, alloc, first_tile, nvar, bench.wr_slot)
+    commits_before = len(bench.commits)
+    writes_before = len(bench.ws_writes)
+    late_before = bench.late_pulses
+    bench.source.set_pause_generator(iter(lambda: False, None))
+    # PRB 0 whole and the pair of PRB 1 taken when the commit becomes due
+    bench.due_after = len(bench.accepted) + PRB_BEATS + spec.SLV_COV_BEATS
+    await bench.send(beats)
+    while bench.due_cycle is None:
+        await bench.cycles(1)
+    await bench.cycles(REPLACE_AFTER_DUE)
+    assert len(bench.commits) == commits_before, "the commit was not held by PRB 0"
+    bench.pulse = pulse
+    await bench.wait_commit(commits_before + 1)
+    await bench.source.wait()
+    await bench.cycles(4)
+    return (prbs, first_tile, bench.captures[-1], bench.commits[-1], bench.ws_writes[writes_before:],
+            bench.late_pulses - late_before)
+
+
+@cocotb.test()
+async def hold_retag_releases(dut):
+    """A capture that replaces the pending table retags the write bank, so the PRB that held the commit no longer
+    matches it: the commit falls in the first cycle after the capture and the PRB is not written."""
+    bench = ChanBench(dut, SEED_CHAN_HOLD_RETAG)
+    await bench.start()
+    _, _, capture, (due, commit), writes, late = await replace_during_hold(bench, "replace")
+    assert commit == capture + 1, f"capture in {capture}, commit in {commit} (due from {due})"
+    assert not writes, f"whitening writes {writes} after the retag"
+    assert late == 1
+    await bench.check_tiles({})
+    await end_of_hold_tests(bench, 1)
+
+
+@cocotb.test(expect_fail=True)
+async def hold_retag_same_number(dut):
+    """A replacing capture with the same slot number also retags the write bank, whose estimates were meant for
+    the replaced table, so the PRB admitted before it must not hold the commit or become valid.
+
+    Known issue: the write side judges the drained PRB by its slot tag alone, which the same number still
+    matches, so the PRB keeps holding the commit and is written into the cleared bank."""
+    bench = ChanBench(dut, SEED_CHAN_HOLD_RETAG_SAME)
+    await bench.start()
+    _, _, capture, (due, commit), writes, late = await replace_during_hold(bench, "replace_same")
+    await bench.check_tiles({})
+    assert not writes, f"whitening writes {writes} after the retag"
+    assert commit == capture + 1, f"capture in {capture}, commit in {commit} (due from {due})"
+    assert late == 1
 
 
 def test_chan_store():
