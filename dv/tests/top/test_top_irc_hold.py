@@ -4,6 +4,7 @@ from types import SimpleNamespace
 
 import cocotb
 import numpy as np
+import pytest
 
 from model import spec_constants as spec
 from model.top_model import COMMIT_DUE, IRC_PRB_BEATS, Allocation, commit_hold_max
@@ -37,6 +38,10 @@ PLAIN_TRIGGER_BEAT = 40
 
 # tag of a packet that is late for slot 0
 LATE_SLOT = 0xFF
+
+# cycles from the due cycle to a second slot strobe, well inside the hold of a PRB whose factorization starts
+# twelve cycles before the first strobe
+SECOND_STROBE_AFTER_DUE = 10
 
 
 async def bring_up(dut, seed):
@@ -451,3 +456,26 @@ def test_model_plain_beats_around_due_cycle():
     take(timeline, beats[9:])
     model, _ = timeline.run()
     assert model.violations == [f"channel beat taken in cycle {strobe + 2}, in which the commit is due"]
+
+
+@pytest.mark.xfail(strict=True, reason="the model commits the table at the slot strobe and swaps the banks in the "
+                   "due cycle, so a slot strobe during the hold finds no pending table, while the held table is "
+                   "still pending and is replaced by the next capture")
+def test_model_hold_second_strobe_replaces_held_table():
+    alloc = Allocation(0x7D4, 0, 2, layers=2, mod=QAM16, irc=True)
+    other = Allocation(0x7D5, 10, 1, layers=1, mod=QPSK)
+    timeline = hold_timeline([alloc])
+
+    # the packet's last beat just before the strobe, so its last PRB waits for its factorization from the due cycle
+    take(timeline, irc_packet_beats(alloc, 0))
+    strobe = timeline.strobe(slot=True)
+    due = strobe + COMMIT_DUE["strobe"]
+    timeline.program([other])
+    timeline.tick(due + SECOND_STROBE_AFTER_DUE - timeline.cycle - 1)
+    second = timeline.strobe(slot=True)
+    assert second == due + SECOND_STROBE_AFTER_DUE
+    model, _ = timeline.run()
+
+    # the capture of the second strobe replaces the held table of slot 0, whose commit had not taken place
+    assert model.counters["SLOT_SKIPPED"] == 1
+    assert [slot for _, slot, _ in model.commits] == [1]
