@@ -453,6 +453,20 @@ abandoned PRB one dropped-PRB event when the next packet starts.
    * - ``hold_random_pauses``
      - twelve packets of 1 to 7 PRBs with 40% pauses, commit due at random
      - pass, longest hold 51 cycles
+   * - ``hold_dropped_prb_in_drain``
+     - commit due right after a PRB taken whole but dropped for a wrong tile
+       field, while it waits for its factorization
+     - pass, commit in the due cycle
+   * - ``hold_past_last_prb``
+     - PRBs 271 to 273, commit due after the last beat, PRB 273 in the drain
+     - pass, commit in the due cycle, PRBs 271 and 272 written
+   * - ``hold_retag_releases``
+     - a capture that replaces the pending table 10 cycles into a hold
+     - pass, commit in the cycle after the capture, the held PRB not written
+   * - ``hold_retag_same_number``
+     - the same with a replacing capture that keeps the slot number
+     - fails, expected: the held PRB keeps holding the commit and its tiles
+       become valid in the cleared bank
    * - ``nrec_sweep``
      - all 65,536 variances through ``slv_nrec`` one per cycle against the
        model

@@ -143,6 +143,8 @@ measured on the real-valued QR engine (`doc/acceptance.rst`).
 | A fault on bit 0 of the soft-output LLR register of the netlist was not caught by the replayed tests (`make gatesim`), while the same fault on bit 7 was | The port keeps 8 of that word's 13 bits after a rounded shift, so a fault on its lowest bit reaches a port byte only through a rounding carry. Whether any vector of the two tests has such a carry was not examined |
 | `irc_accuracy_64qam` and `irc_accuracy_256qam` fail and are marked as expected failures: with interference 30 dB above the noise at the highest SNR, the raw BER is 1.318 times the whitened K=64 search's at 64-QAM and 27 dB (58 against 44 errors) and 1.275 times at 256-QAM and 33 dB (51 against 40 errors) (`make test`, `test_accept_irc.py`) | The cause is not isolated. The fixed-point study measures the whitening error at 20 to 30 dB of interference at about 2^-6, and its BER figure covers 16-QAM with ML only, where the design meets the limit |
 | A covariance packet that is still arriving at the slot boundary defers the commit, and with it symbol 0, until its last beat has left the covariance unit or the unit has moved none of its beats for 80 cycles, so a long packet in progress can hold the commit for the rest of the packet | The hold keeps the last PRBs of a packet that arrived before the boundary from being dropped as late while they are still being whitened. It is not bounded to the unit's drain, and the top-level model does not model it, so the tests keep slot strobes away from covariance packets |
+| A capture that replaces a held table with the same slot number leaves the PRB that holds the commit in the write bank: it keeps holding the commit, and its tiles and whitening entry become valid after the retag cleared the bank, though they were taken for the replaced table (`hold_retag_same_number`, an expected failure of `make test`) | The write side judges a PRB leaving the covariance unit by its slot tag alone, which the same number still matches |
+| The top-level model commits a table at its slot strobe and swaps the banks in the due cycle, so it does not see a held table replaced by a slot strobe that comes during the hold, which the design counts as a skipped slot (`test_model_hold_second_strobe_replaces_held_table`, an expected failure of `make test`) | The model has no figure for the length of the hold |
 | Covariance beats in swapped order, and rows of a tile out of order, are not detected in a packet with interference rejection | No field numbers the beats of a pair or the rows of a tile, as in plain packets |
 | A retag of the channel store's write bank does not clear the valid bits of the whitening store's write bank | Its tiles are erased for the missing channel anyway; the tile check then also counts them in IRC_MISMATCH |
 | Mutant rows 48 (a reset value in the covariance unit's factorization) and 53 (the reset bank of the whitening store) are neither killed nor proved equivalent, so the rows of interference rejection do not run in CI | Row 48 changes only a pivot that every start reloads before it is read; its proof stops at the 600 s limit on the reciprocal square root's multipliers. Row 53 swaps the banks' roles from reset, which shows only in the entries of PRBs whose valid bit is clear. Both waivers of the table are used |
