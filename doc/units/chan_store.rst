@@ -463,6 +463,10 @@ abandoned PRB one dropped-PRB event when the next packet starts.
    * - ``hold_retag_releases``
      - a capture that replaces the pending table 10 cycles into a hold
      - pass, commit in the cycle after the capture, the held PRB not written
+   * - ``hold_abandon_rest_not_late``
+     - the write bank keeps its slot number at the commit, so the rest of a
+       packet interrupted after the pair of its second PRB is written
+     - pass, that PRB dropped, the two after it written
    * - ``hold_retag_same_number``
      - the same with a replacing capture that keeps the slot number
      - fails, expected: the held PRB keeps holding the commit and its tiles

@@ -33,6 +33,7 @@ SEED_CHAN_HOLD_RETAG = 3323
 SEED_CHAN_HOLD_DROPPED = 3324
 SEED_CHAN_HOLD_PAST_END = 3325
 SEED_CHAN_HOLD_RETAG_SAME = 3326
+SEED_CHAN_HOLD_SAME_SLOT = 3327
 
 # nearest even period in picoseconds, the clock generator needs equal halves
 CLOCK_PS = 2714
@@ -88,6 +89,7 @@ class ChanBench:
         self.irc_mode = False
         self.expected_tiles = None
         self.captures = []
+        self.commit_keeps_slot = False
         self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_ch"), dut.clk, dut.rst_n,
                                       reset_active_level=False)
         self.source.log.setLevel(logging.WARNING)
@@ -206,7 +208,8 @@ class ChanBench:
                         self.due_after = None
             if commit:
                 self.log.append(("commit",))
-                self.wr_slot = (self.wr_slot + 1) % 256
+                if not self.commit_keeps_slot:
+                    self.wr_slot = (self.wr_slot + 1) % 256
                 self.commits.append((self.due_cycle, cycle))
                 self.due = False
                 self.due_cycle = None
@@ -825,6 +828,41 @@ async def hold_retag_releases(dut):
     assert late == 1
     await bench.check_tiles({})
     await end_of_hold_tests(bench, 1)
+
+
+@cocotb.test()
+async def hold_abandon_rest_not_late(dut):
+    """The write bank keeps its slot number at the commit (SLOT_NEXT loaded with the pending slot's number), so the
+    rest of the interrupted packet is written to the new write bank: the PRB abandoned after its pair stays dropped
+    whatever arrives for it, and the PRBs after it are written."""
+    bench = ChanBench(dut, SEED_CHAN_HOLD_SAME_SLOT)
+    await bench.start()
+    bench.irc_mode = True
+    alloc, nvar, first_tile = 2, 0x0800, 150
+    first_prb = first_tile // TILES_PER_PRB
+    prbs = [IrcPrb(bench.rng, nvar, alloc) for _ in range(4)]
+    beats = irc_beats(prbs, alloc, first_tile, nvar, bench.wr_slot)
+    bench.commit_keeps_slot = True
+    bench.source.set_pause_generator(iter(lambda: False, None))
+    bench.due_after = PRB_BEATS + spec.SLV_COV_BEATS
+    await bench.send(beats)
+    await bench.wait_commit(1)
+    bench.commit_keeps_slot = False
+    await bench.source.wait()
+    await bench.cycles(4 * IRC_INC["SLV_IRC_PRB_CYCLES"])
+
+    # PRB 0 holds the commit, PRB 1 is abandoned, PRBs 2 and 3 land in the new write bank
+    due, commit = bench.commits[0]
+    writes = [(prb, entry) for _, prb, entry in bench.ws_writes]
+    assert writes == [(first_prb + index, prbs[index].entry) for index in (0, 2, 3)], "whitening writes"
+    assert commit == bench.ws_writes[0][0] + 1, f"commit at {commit}, PRB 0 written at {bench.ws_writes[0][0]}"
+    assert bench.late_pulses == 0
+    await bench.check_tiles({first_tile + offset: prbs[0].whitened[offset] for offset in range(TILES_PER_PRB)})
+    await bench.commit()
+    await bench.wait_commit(2)
+    await bench.check_tiles({first_tile + TILES_PER_PRB * index + offset: prbs[index].whitened[offset]
+                             for index in (2, 3) for offset in range(TILES_PER_PRB)})
+    assert bench.misplaced == 1, f"{bench.misplaced} dropped PRBs, PRB 1 only expected"
 
 
 @cocotb.test(expect_fail=True)
