@@ -9,6 +9,7 @@ import pytest
 from model import spec_constants as spec
 from model.top_model import COMMIT_DUE, IRC_PRB_BEATS, Allocation, commit_hold_max
 from tb import SlvEnv
+from tb.apb import ApbResult
 from tb.chan_source import irc_prb_sections
 from tb.events import EventLogReader
 from tb.runner import run_top
@@ -479,3 +480,28 @@ def test_model_hold_second_strobe_replaces_held_table():
     # the capture of the second strobe replaces the held table of slot 0, whose commit had not taken place
     assert model.counters["SLOT_SKIPPED"] == 1
     assert [slot for _, slot, _ in model.commits] == [1]
+
+
+@pytest.mark.xfail(strict=True, reason="the model moves on to the next PRB when a commit abandons one, while the "
+                   "covariance unit keeps the abandoned PRB current until it is emitted, so when the rest of the "
+                   "packet is not late the model takes that PRB's tile beats for the next PRB and loses it")
+def test_model_hold_abandoned_prb_rest_not_late():
+    alloc = Allocation(0x7D6, 0, 4, layers=2, mod=QAM16, irc=True)
+    timeline = hold_timeline([alloc])
+    beats = irc_packet_beats(alloc, 0)
+
+    # PRB 0 whole and the pair of PRB 1 taken before the commit becomes due, and SLOT_NEXT loaded in the capture
+    # cycle with the pending slot's number, so that the write bank keeps slot 0 at the commit
+    take(timeline, beats[:IRC_PRB_BEATS + spec.SLV_COV_BEATS])
+    strobe = timeline.strobe(slot=True)
+    timeline.apb.append(ApbResult(True, spec.SLV_REG_SLOT_NEXT, 0, False, timeline.tick()))
+    timeline.tick(strobe + COMMIT_DUE["strobe"] - timeline.cycle)
+    take(timeline, beats[IRC_PRB_BEATS + spec.SLV_COV_BEATS:])
+    model, _ = timeline.run()
+
+    # PRB 1 leaves dropped once its twelve tile beats are in, PRBs 2 and 3 are written to the new write bank
+    assert not model.violations, model.violations
+    assert [swap.abandoned for swap in model.swaps] == [1]
+    assert model.counters["LATE_CHAN"] == 0
+    assert model.irc_counters["COV_MISPLACED"] == 1
+    assert model.write_bank.slot == 0 and sorted(model.write_bank.whitening) == [2, 3]

@@ -145,6 +145,7 @@ measured on the real-valued QR engine (`doc/acceptance.rst`).
 | A covariance packet that is still arriving at the slot boundary defers the commit, and with it symbol 0, until its last beat has left the covariance unit or the unit has moved none of its beats for 80 cycles, so a long packet in progress can hold the commit for the rest of the packet | The hold keeps the last PRBs of a packet that arrived before the boundary from being dropped as late while they are still being whitened. It is not bounded to the unit's drain, and the top-level model does not model it, so the tests keep slot strobes away from covariance packets |
 | A capture that replaces a held table with the same slot number leaves the PRB that holds the commit in the write bank: it keeps holding the commit, and its tiles and whitening entry become valid after the retag cleared the bank, though they were taken for the replaced table (`hold_retag_same_number`, an expected failure of `make test`) | The write side judges a PRB leaving the covariance unit by its slot tag alone, which the same number still matches |
 | The top-level model commits a table at its slot strobe and swaps the banks in the due cycle, so it does not see a held table replaced by a slot strobe that comes during the hold, which the design counts as a skipped slot (`test_model_hold_second_strobe_replaces_held_table`, an expected failure of `make test`) | The model has no figure for the length of the hold |
+| The top-level model moves on to the next PRB when a commit abandons one, so when the rest of the interrupted packet is not late (SLOT_NEXT loaded with the pending slot's number) it takes the abandoned PRB's tile beats for the next PRB and loses that PRB, which the design writes (`test_model_hold_abandoned_prb_rest_not_late`, an expected failure of `make test`) | The model's abandon advances its PRB count, which is right only when the rest of the packet is late and dropped at the admission |
 | Covariance beats in swapped order, and rows of a tile out of order, are not detected in a packet with interference rejection | No field numbers the beats of a pair or the rows of a tile, as in plain packets |
 | A retag of the channel store's write bank does not clear the valid bits of the whitening store's write bank | Its tiles are erased for the missing channel anyway; the tile check then also counts them in IRC_MISMATCH |
 | Mutant rows 48 (a reset value in the covariance unit's factorization) and 53 (the reset bank of the whitening store) are neither killed nor proved equivalent, so the rows of interference rejection do not run in CI | Row 48 changes only a pivot that every start reloads before it is read; its proof stops at the 600 s limit on the reciprocal square root's multipliers. Row 53 swaps the banks' roles from reset, which shows only in the entries of PRBs whose valid bit is clear. Both waivers of the table are used |
