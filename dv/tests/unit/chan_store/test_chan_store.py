@@ -148,8 +148,8 @@ class ChanBench:
                 if self.pulse == "retag":
                     self.wr_slot = (self.wr_slot + 1) % 256
             elif self.pulse in ("replace", "replace_same"):
-                # a capture that replaces the pending table: the commit is not due in its cycle and the
-                # write bank takes its new slot number at the end of it, as the timing controller does
+                # a capture that replaces the pending table, as the timing controller makes it, with the
+                # commit not due in its cycle and the new slot number from the next cycle on
                 retag = 1
                 capture = self.pulse
                 self.captures.append(cycle)
