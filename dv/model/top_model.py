@@ -133,11 +133,13 @@ class _Table:
 
 @dataclass
 class BankSwap:
-    """A bank swap at a commit, in the cycle in which the commit became due.
+    """A bank swap at a commit; cycle is the cycle in which the commit became due.
 
     abandoned is the PRB of a covariance packet that was partly taken then, or None,
     and written the PRBs whose whitening entries the new active bank holds. commit is
     the cycle of the commit itself when the run was given the observed commits, else None.
+    The replay applies the swap in the due cycle, which gives the banks of the commit
+    cycle, since no channel beat may be taken in between.
     """
     cycle: int
     slot: int
@@ -429,7 +431,8 @@ class TopModel(EventConditions):
         self.swap_due = None
         self.swap_kind = None
         self.undo = None
-        self.irc_abandoned = None
+        self.replaced_due = None
+        self.hold_prb = None
         self.ch_drop_until_sop = True
         self.ch_cov_packet = False
         self.ch_count = 0
@@ -488,10 +491,15 @@ class TopModel(EventConditions):
         elif addr == spec.SLV_REG_IN_DEADLINE:
             self.in_deadline = merge(self.in_deadline) & ((1 << spec.SLV_IN_DEADLINE_W) - 1)
 
+    def _retag_write_bank(self, slot):
+        """A retag clears the write bank and ends the claim of a whole PRB on it, which then holds no commit."""
+        self.write_bank.retag(slot)
+        self.hold_prb = None
+
     def _slot_next_write(self, data):
         self.slot_next = data & 0xFF
         if self.pending is None and self.swap_due is None and self.write_bank.slot != self.slot_next:
-            self.write_bank.retag(self.slot_next)
+            self._retag_write_bank(self.slot_next)
 
     # timing controller
     def _strobe(self, strobe):
@@ -508,7 +516,7 @@ class TopModel(EventConditions):
             if self.pending is not None:
                 self.counters["SLOT_SKIPPED"] += 1
                 self._ev_condition(strobe.cycle, spec.SLV_LOG_SLOT_SKIPPED, slot=self.pending.slot)
-                self.write_bank.retag(self.slot_next)
+                self._retag_write_bank(self.slot_next)
             self.pending = _Table(self.slot_next & 0xFF, entries, len(self.strobe_log))
             self.slot_next = (self.slot_next + 1) & 0xFF
             self.armed = False
@@ -592,14 +600,20 @@ class TopModel(EventConditions):
         return swap is not None and swap.epoch == self.epoch and swap.commit is not None and swap.commit > cycle
 
     def _undo_commit(self):
-        """Take back a commit that the design still held when the next slot strobe came."""
+        """Take back a commit that the design still held when the next slot strobe came.
+
+        The replacing table's commit is bounded from the cycle in which the replaced one became due.
+        """
         undo = self.undo
         self.undo = None
         swap = self.swaps.pop()
         self.claimed_commits.discard(swap.commit)
+        for text in undo.get("violations", ()):
+            self.violations.remove(text)
+        self.replaced_due = swap.cycle if self.replaced_due is None else self.replaced_due
         self.read_bank, self.write_bank = undo["banks"]
         self.read_bank.restore(undo["read_contents"])
-        self.ch_irc, self.irc_abandoned = undo["irc"]
+        self.ch_irc, self.hold_prb = undo["irc"]
         self.pending = undo["pending"]
         self.active = undo["active"]
         self.last_started = undo["last_started"]
@@ -619,10 +633,12 @@ class TopModel(EventConditions):
         self.swap_due = None
         if self.undo is not None:
             self.undo.update(banks=(self.read_bank, self.write_bank), read_contents=self.read_bank.contents(),
-                             irc=(copy.deepcopy(self.ch_irc), self.irc_abandoned))
+                             irc=(copy.deepcopy(self.ch_irc), self.hold_prb))
+        holder = self.hold_prb
+        replaced_due, self.replaced_due = self.replaced_due, None
         abandoned = self._irc_abandon()
         self.read_bank, self.write_bank = self.write_bank, self.read_bank
-        self.write_bank.retag(self.slot_next)
+        self._retag_write_bank(self.slot_next)
         swap = BankSwap(cycle, self.read_bank.slot, self.swap_kind, abandoned, tuple(sorted(self.read_bank.whitening)),
                         self.epoch)
         self.swaps.append(swap)
@@ -632,15 +648,29 @@ class TopModel(EventConditions):
         swap.commit = self._claim_commit(cycle)
         self.commit_windows.append((cycle, swap.commit, swap.slot, self.epoch))
         bound = commit_hold_max()
+        first_due = cycle if replaced_due is None else replaced_due
+        found = len(self.violations)
         if swap.commit is None:
             self.violations.append(f"no commit observed for the commit of slot {swap.slot} due in cycle {cycle}")
         elif bound is None:
             self.violations.append("SLV_IRC_COMMIT_HOLD_MAX is not defined in slv_irc.vh, so the hold is not bounded")
-        elif swap.commit - cycle > bound:
-            self.violations.append(f"commit of slot {swap.slot} in cycle {swap.commit}, {swap.commit - cycle} cycles "
-                                   f"after it became due in cycle {cycle}, more than SLV_IRC_COMMIT_HOLD_MAX = {bound}")
+        elif swap.commit - first_due > bound:
+            since = "it" if replaced_due is None else "the replaced table's commit"
+            self.violations.append(f"commit of slot {swap.slot} in cycle {swap.commit}, {swap.commit - first_due} "
+                                   f"cycles after {since} became due in cycle {first_due}, more than "
+                                   f"SLV_IRC_COMMIT_HOLD_MAX = {bound}")
+        if swap.commit is not None and swap.commit > cycle and holder is None and self._due_is_exact():
+            self.violations.append(f"commit of slot {swap.slot} held from cycle {cycle} to {swap.commit}, while the "
+                                   "covariance unit held no whole PRB for the write bank")
+        if self.undo is not None:
+            self.undo["violations"] = self.violations[found:]
         if swap.commit is not None and self.undo is not None and self.undo["stats"] < len(self.stats.commits):
             self.stats.commits[self.undo["stats"]]["observed"] = swap.commit
+
+    def _due_is_exact(self):
+        """Whether the due cycle is the design's own: not so while erased tiles of an early end may still issue."""
+        span = self.spans[-1] if self.spans and self.spans[-1].epoch == self.epoch else None
+        return span is None or not span.erased
 
     # channel store
     def _channel_beat(self, beat):
@@ -648,7 +678,6 @@ class TopModel(EventConditions):
             return
         self.ch_drop_until_sop = False
         if beat.sop:
-            self._irc_next_packet(beat)
             self.ch_count = 0
             self.ch_sop = beat
             self.ch_rows = []
@@ -667,7 +696,7 @@ class TopModel(EventConditions):
             if self.ch_cov_packet:
                 self.ch_irc = {"first": beat.first_tile, "ordinal": 0, "taken": 0, "named_ok": True, "words": [],
                                "cexp": 0, "control": 0, "beats": 0, "fields_ok": True, "rows": [], "tiles": [],
-                               "entry": None, "discard": False}
+                               "entry": None, "discard": False, "spoiled": False}
         if difference == 0:
             if beat.sop:
                 self.write_bank.nvar[beat.alloc] = beat.nvar
@@ -723,7 +752,7 @@ class TopModel(EventConditions):
                 if state["taken"] == spec.SLV_COV_BEATS:
                     state["control"] = self.irc_control
         elif not state["discard"]:
-            ready = state["taken"] == spec.SLV_COV_BEATS and state["named_ok"]
+            ready = state["taken"] == spec.SLV_COV_BEATS and state["named_ok"] and not state["spoiled"]
             if state["beats"] == 0 and ready and first_tile % spec.SLV_TILES_PER_PRB == 0:
                 self._irc_factor()
             state["fields_ok"] = state["fields_ok"] and named == first_tile + state["beats"] // spec.SLV_NUM_ANT
@@ -735,35 +764,24 @@ class TopModel(EventConditions):
             if state["beats"] == PRB_BEATS:
                 good = (ready and state["fields_ok"] and first_tile % spec.SLV_TILES_PER_PRB == 0
                         and first_tile + spec.SLV_TILES_PER_PRB <= 1 << spec.SLV_TILE_W)
-                self._irc_emit(good=good)
+                self._irc_emit(good=good, cycle=beat.cycle)
                 return
         if beat.last:
             self._irc_emit(good=False)
 
     def _irc_abandon(self):
-        """A commit abandons the current PRB of a covariance packet when part of it was taken."""
+        """A commit spoils the current PRB of a covariance packet when part of it was taken.
+
+        The PRB stays current and leaves as dropped by the framing steps: after its twelfth tile
+        beat when the rest of its packet is written, or when a later covariance beat, its TLAST or
+        the next packet reaches the unit. A late covariance packet does not, since the admission
+        drops its beats.
+        """
         state = self.ch_irc
         if state is None or not (state["taken"] or state["beats"]):
             return None
-        prb = (state["first"] + spec.SLV_TILES_PER_PRB * state["ordinal"]) // spec.SLV_TILES_PER_PRB
-        self.irc_abandoned = prb
-        state.update(ordinal=state["ordinal"] + 1, taken=0, named_ok=True, words=[], beats=0, fields_ok=True,
-                     rows=[], tiles=[], entry=None, discard=False)
-        return prb
-
-    def _irc_next_packet(self, beat):
-        """An abandoned PRB leaves the covariance unit as a dropped PRB when the next packet reaches it.
-
-        Every start beat reaches the unit but that of a late covariance packet, which the
-        admission drops.
-        """
-        if self.irc_abandoned is None:
-            return
-        late = ((beat.slot - self._write_slot()) & 0xFF) >= 128
-        if getattr(beat, "cov", False) and late:
-            return
-        self.irc_counters["COV_MISPLACED"] += 1
-        self.irc_abandoned = None
+        state["spoiled"] = True
+        return (state["first"] + spec.SLV_TILES_PER_PRB * state["ordinal"]) // spec.SLV_TILES_PER_PRB
 
     def _irc_factor(self):
         """Factorization at the first tile beat of a PRB with its two covariance beats."""
@@ -776,8 +794,12 @@ class TopModel(EventConditions):
         self.irc_counters["IRC_FLOOR"] += floored
         state["entry"] = WhiteningEntry(wm, wexp, self.ch_sop.alloc)
 
-    def _irc_emit(self, good):
-        """The current PRB leaves; a good one is written with its W, a dropped one not at all."""
+    def _irc_emit(self, good, cycle=None):
+        """The current PRB leaves; a good one is written with its W, a dropped one not at all.
+
+        A good PRB below 273 holds a commit that becomes due after `cycle`, the handshake of its
+        last tile beat, until a retag or a swap ends its claim on the write bank.
+        """
         state = self.ch_irc
         first_tile = state["first"] + spec.SLV_TILES_PER_PRB * state["ordinal"]
         prb = first_tile // spec.SLV_TILES_PER_PRB
@@ -791,10 +813,11 @@ class TopModel(EventConditions):
                     self.write_bank.tiles[tile] = rows
             if prb < spec.SLV_NUM_PRB:
                 self.write_bank.whitening[prb] = entry
+                self.hold_prb = (prb, cycle)
         else:
             self.irc_counters["COV_MISPLACED"] += 1
         state.update(ordinal=state["ordinal"] + 1, taken=0, named_ok=True, words=[], beats=0, fields_ok=True,
-                     rows=[], tiles=[], entry=None)
+                     rows=[], tiles=[], entry=None, spoiled=False)
 
     # ingest
     def _belongs_active(self, index):
