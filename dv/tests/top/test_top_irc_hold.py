@@ -4,12 +4,14 @@ from types import SimpleNamespace
 
 import cocotb
 import numpy as np
+import pytest
 from cocotb.triggers import RisingEdge
 
 from model import spec_constants as spec
 from model import stats_model as stats
 from model.top_model import COMMIT_DUE, IRC_PRB_BEATS, Allocation, TopModel, commit_hold_max
 from tb import SlvEnv
+from tb.apb import ApbResult
 from tb.chan_source import irc_prb_sections
 from tb.events import EventLogReader
 from tb.runner import run_top
@@ -28,6 +30,8 @@ SEED_SECOND_STROBE = 7307
 SEED_PAGE_AFTER_HOLD = 7308
 SEED_RETAG_WHOLE_PRB = 7309
 SEED_WAITING_SYMBOL0 = 7310
+SEED_ABANDON_REST_WRITTEN = 7311
+SEED_SECOND_STROBE_SAME_NUMBER = 7312
 
 QPSK, QAM16, QAM64 = spec.SLV_MOD_QPSK, spec.SLV_MOD_QAM16, spec.SLV_MOD_QAM64
 LOAD_SHIFT = 4
@@ -66,6 +70,15 @@ RETAG_PRB = 1
 RETAG_SLOT = 5
 REWRITTEN_PRB = 2
 RETAG_REACH = 12
+
+# PRB of the long packet whose first covariance beat places the strobe when the rest of the packet is written
+# after the commit, and the cycles from that beat to the strobe, enough for an APB write to complete in the strobe
+# cycle and too few for the PRB to be taken whole before the due cycle
+REST_WRITTEN_PRB = 2
+LOAD_LEAD = 6
+
+# length of a hold in the model tests on hand-made logs
+HELD_CYCLES = 30
 
 PAGE_DELAY = stats.FORM_START + stats.FORM_CYCLES
 
@@ -797,6 +810,141 @@ async def irc_retag_with_whole_prb_inside(dut):
     report(errors)
 
 
+@cocotb.test()
+async def irc_hold_abandon_rest_written(dut):
+    env, scenario = await bring_up(dut, SEED_ABANDON_REST_WRITTEN)
+    long = Allocation(0x7FC, 10, 6, layers=2, mod=QAM16, irc=True)
+    plain = Allocation(0x7FD, 40, 2, layers=4, mod=QPSK)
+    table = [long, plain]
+    errors = []
+
+    # the strobe cuts a PRB of the long packet, and SLOT_NEXT is loaded in the capture cycle with the pending
+    # slot's number, so the rest of the packet carries the tag of the new write bank and is written after the commit
+    await env.apb.program_slot(table)
+    env.ch.send_packet(**scenario.packet(1, plain, 0))
+    beats = env.ch.send_irc_packet(**scenario.irc_packet(0, long, 0))
+    send_symbol(env, scenario, table, 0, 0)
+    taken = await env.ch.wait_taken(irc_prb_sections(beats)[REST_WRITTEN_PRB][0])
+    strobe = taken + LOAD_LEAD
+    env.timer.schedule(strobe, slot=True)
+    env.re.pacing.open_cycle = strobe + 1
+    env.re.pacing.hold = False
+    load = (await access_at(env, strobe, True, spec.SLV_REG_SLOT_NEXT, 0)).cycle + 1
+    await env.ch.wait_idle(40000)
+    await env.re.wait_idle(40000)
+
+    # the same table armed again and detected with the bank that the rest of the packet was written to
+    await env.apb.write_reg("ARM", 1)
+    await env.wait_llr_idle()
+    env.re.pacing.hold = True
+    send_symbol(env, scenario, table, 0, 0)
+    second = env.clock.cycle() + 10
+    env.timer.schedule(second, slot=True)
+    env.re.pacing.open_cycle = second + 1
+    env.re.pacing.hold = False
+    await env.re.wait_idle(40000)
+    await env.wait_llr_idle()
+
+    due = strobe + COMMIT_DUE["strobe"]
+    commit = commit_window(env, due, errors)
+    whole, partial, after = split_prbs(beats, due)
+    board, counters, records = await finish(env, errors)
+    cocotb.log.info("measured: slot strobes in cycles %d and %d, SLOT_NEXT load in cycle %d, commit due in cycle %d, "
+                    "commits seen in cycles %s, PRBs taken whole %s, in part %s, after %s", strobe, second, load, due,
+                    env.watch.commits, whole, partial, after)
+    cocotb.log.info("measured: counters %s, model swaps %s", counters,
+                    [(s.cycle, s.commit, s.slot, s.abandoned, s.written) for s in board.model.swaps])
+
+    if partial != [REST_WRITTEN_PRB]:
+        errors.append(f"PRB {REST_WRITTEN_PRB} should be the one taken in part at the due cycle, found {partial}")
+    if load != strobe + 1:
+        errors.append(f"SLOT_NEXT loaded in cycle {load}, expected the capture cycle {strobe + 1}")
+
+    # the first table sees the PRBs taken whole, the second the PRBs after the abandoned one
+    slots = [swap.slot for swap in board.model.swaps]
+    if slots != [0, 0]:
+        errors.append(f"model swaps for slots {slots}, expected two for slot 0")
+    first_epoch = [t for t in tiles_of(board, long.rnti) if t.issue_cycle is not None and t.issue_cycle < second]
+    second_epoch = [t for t in tiles_of(board, long.rnti) if t.issue_cycle is not None and t.issue_cycle > second]
+    for label, tiles, want in (("first", first_epoch, set(whole)), ("second", second_epoch, set(after))):
+        got = {t.tile // spec.SLV_TILES_PER_PRB - long.start_prb for t in tiles if not t.erase and t.irc}
+        if got != want:
+            errors.append(f"{label} slot 0 table: PRBs whitened {sorted(got)}, expected {sorted(want)}")
+    lost = spec.SLV_TILES_PER_PRB * (2 * long.prb_count - len(whole) - len(after))
+    check_counters(counters, {"LATE_CHAN": 0, "IRC_MISMATCH": lost, "COV_MISPLACED": 1, "SLOT_SKIPPED": 0},
+                   errors)
+    report(errors)
+
+
+@cocotb.test()
+async def irc_hold_second_strobe_same_number(dut):
+    env, scenario = await bring_up(dut, SEED_SECOND_STROBE_SAME_NUMBER)
+    whitened = Allocation(0x7F6, 30, 1, layers=3, mod=QAM64, irc=True)
+    plain = Allocation(0x7F7, 50, 2, layers=2, mod=QAM16)
+    table = [whitened, plain]
+    errors = []
+
+    # a held commit, SLOT_NEXT loaded with the pending slot's number, the table armed again and a second slot
+    # strobe in the hold, whose capture retags the write bank with the same number
+    await env.apb.program_slot(table)
+    env.ch.send_packet(**scenario.packet(1, plain, 0))
+    beats = env.ch.send_irc_packet(**scenario.irc_packet(0, whitened, 0))
+    send_symbol(env, scenario, table, 0, 0)
+    strobe = await strobe_after(env, beats[-1])
+    due = strobe + COMMIT_DUE["strobe"]
+    second = due + SECOND_STROBE_AFTER_DUE
+    env.timer.schedule(second, slot=True)
+    load = (await env.apb.write_reg("SLOT_NEXT", 0)).cycle + 1
+    await env.apb.write_reg("ARM", 1)
+    status = []
+    cocotb.start_soon(poll_status(env, env.clock.cycle() + 4, second + 12, status))
+    await env.re.wait_idle(40000)
+    await env.ch.wait_idle(40000)
+    await env.wait_llr_idle()
+
+    commit = env.watch.first_after(due)
+    first = first_re(env)
+    whole, partial, _ = split_prbs(beats, due)
+    board, counters, records = await finish(env, errors)
+    cocotb.log.info("measured: slot strobes in cycles %d and %d, SLOT_NEXT load in cycle %d, first due cycle %d, "
+                    "commit in cycle %s, symbol 0 taken in cycle %s, PRBs whole %s", strobe, second, load, due, commit,
+                    first, whole)
+    cocotb.log.info("measured: counters %s, STATUS reads %s", counters, [(c, hex(w)) for c, w in status])
+
+    if whole != [0] or partial:
+        errors.append(f"the PRB should be whole at the due cycle, whole {whole}, in part {partial}")
+    if load >= second:
+        errors.append(f"SLOT_NEXT loaded in cycle {load}, not before the second strobe in cycle {second}")
+
+    # the retag ends the whole PRB's claim on the write bank, so the hold ends and the newer table is committed
+    # in the cycle after its capture
+    expected_commit = second + COMMIT_DUE["strobe"]
+    if commit != expected_commit:
+        errors.append(f"commit in cycle {commit}, expected {expected_commit}, the second cycle after the second strobe")
+    if first is None or commit is None or first != commit + 1:
+        errors.append(f"symbol 0 taken in cycle {first}, expected the cycle after the commit {commit}")
+    if len(env.watch.commits) != 1:
+        errors.append(f"commits seen in cycles {env.watch.commits}, expected exactly one")
+    swaps = [(s.cycle, s.slot, s.commit) for s in board.model.swaps]
+    if swaps != [(expected_commit, 0, commit)]:
+        errors.append(f"the model's swaps {swaps}, expected one for slot 0 due in cycle {expected_commit}")
+    if commit is not None:
+        errors += status_errors(status, strobe, commit)
+
+    # the held PRB is not written, so the replacing table finds neither its tiles nor its entry
+    if {t.slot for t in board.model.tiles} != {0}:
+        errors.append(f"tiles of slots {sorted({t.slot for t in board.model.tiles})}, expected slot 0 alone")
+    check_prbs(board, whitened, [], errors)
+    if not all(t.erase for t in tiles_of(board, plain.rnti)):
+        errors.append("the plain allocation has tiles that were not erased after the retag")
+    check_counters(counters, {"SLOT_SKIPPED": 1, "LATE_CHAN": 0, "ERASED_TILE": 3 + 6, "IRC_MISMATCH": 3,
+                              "COV_MISPLACED": 0}, errors)
+    skipped = [(r.kind, r.slot) for r in records if r.kind == spec.SLV_LOG_SLOT_SKIPPED]
+    if skipped != [(spec.SLV_LOG_SLOT_SKIPPED, 0)]:
+        errors.append(f"skipped-slot records {skipped}, expected one for slot 0")
+    report(errors)
+
+
 def run(testcase, seed):
     run_top("test_top_irc_hold", Path(__file__).parent, testcase, seed)
 
@@ -839,6 +987,17 @@ def test_irc_hold_statistics_page():
 
 def test_irc_retag_with_whole_prb_inside():
     run("irc_retag_with_whole_prb_inside", SEED_RETAG_WHOLE_PRB)
+
+
+def test_irc_hold_abandon_rest_written():
+    run("irc_hold_abandon_rest_written", SEED_ABANDON_REST_WRITTEN)
+
+
+@pytest.mark.xfail(strict=True, reason="the held PRB keeps its claim on the write bank through a retag with the same "
+                   "slot number, so it holds the commit past the cycle after the replacing capture and its tiles and "
+                   "entry become valid in the bank the retag cleared")
+def test_irc_hold_second_strobe_same_number():
+    run("irc_hold_second_strobe_same_number", SEED_SECOND_STROBE_SAME_NUMBER)
 
 
 # the top model's commit hold alone, on hand-made logs
@@ -1004,7 +1163,6 @@ def test_model_second_strobe_replaces_held_table():
     timeline = hold_timeline([alloc])
     take(timeline, irc_packet_beats(alloc, 0))
     strobe = timeline.strobe(slot=True)
-    from tb.apb import ApbResult
     timeline.apb.append(ApbResult(True, spec.SLV_REG_ARM, 1, False, timeline.tick()))
     timeline.cycle = strobe + COMMIT_DUE["strobe"] + SECOND_STROBE_AFTER_DUE - 1
     second = timeline.strobe(slot=True)
@@ -1026,8 +1184,6 @@ def test_model_second_strobe_replaces_held_table():
 
 
 def test_model_slot_next_retag_clears_both_stores():
-    from tb.apb import ApbResult
-
     alloc = Allocation(0x7D6, 0, 3, layers=2, mod=QAM16, irc=True)
     timeline = hold_timeline([alloc])
     beats = irc_packet_beats(alloc, 0)
@@ -1047,3 +1203,124 @@ def test_model_slot_next_retag_clears_both_stores():
     # PRB 1's pair was taken before the retag, so the new packet's start drops it
     assert model.counters["LATE_CHAN"] == 1
     assert model.irc_counters == {"IRC_FLOOR": 0, "IRC_MISMATCH": 6, "COV_MISPLACED": 1}
+
+
+
+def test_model_hold_second_strobe_replaces_held_table():
+    alloc = Allocation(0x7D4, 0, 2, layers=2, mod=QAM16, irc=True)
+    other = Allocation(0x7D5, 10, 1, layers=1, mod=QPSK)
+    timeline = hold_timeline([alloc])
+
+    # the packet's last beat just before the strobe, so that its last PRB holds the commit
+    take(timeline, irc_packet_beats(alloc, 0))
+    strobe = timeline.strobe(slot=True)
+    due = strobe + COMMIT_DUE["strobe"]
+    timeline.program([other])
+    timeline.cycle = due + SECOND_STROBE_AFTER_DUE - 1
+    second = timeline.strobe(slot=True)
+    commit = second + COMMIT_DUE["strobe"]
+    timeline.cycle = commit
+    timeline.symbol(0)
+    model = run_with_commits(timeline, [commit])
+
+    # the capture of the second strobe replaces the held table of slot 0, whose commit had not taken place
+    assert not model.violations, model.violations
+    assert model.counters["SLOT_SKIPPED"] == 1
+    assert [slot for _, slot, _ in model.commits] == [1]
+    assert [(s.slot, s.commit, s.written) for s in model.swaps] == [(1, commit, ())]
+    assert [(t.entry.rnti, t.erase, t.reason) for t in model.tiles] == [(other.rnti, True, "no channel")] * 3
+
+    # held on after the replacing capture, although its retag left no whole PRB for the write bank
+    model = run_with_commits(timeline, [commit + 3])
+    assert model.violations == [f"commit of slot 1 held from cycle {commit} to {commit + 3}, while the covariance "
+                                "unit held no whole PRB for the write bank",
+                                f"symbol 0 of slot 1 started in cycle {commit + 1}, not after its commit in cycle "
+                                f"{commit + 3}"]
+
+
+def test_model_hold_replacing_commit_bounded_from_first_due():
+    bound = commit_hold_max()
+    alloc = Allocation(0x7D7, 0, 1, layers=2, mod=QAM16, irc=True)
+    timeline = hold_timeline([alloc])
+    take(timeline, irc_packet_beats(alloc, 0))
+    strobe = timeline.strobe(slot=True)
+    due = strobe + COMMIT_DUE["strobe"]
+    timeline.apb.append(ApbResult(True, spec.SLV_REG_ARM, 1, False, timeline.tick()))
+
+    # a second strobe so late in the hold that the replacing commit cannot meet the bound
+    timeline.cycle = due + bound - 2
+    second = timeline.strobe(slot=True)
+    commit = second + COMMIT_DUE["strobe"]
+    model = run_with_commits(timeline, [commit])
+    assert model.violations == [f"commit of slot 1 in cycle {commit}, {bound + 1} cycles after the replaced table's "
+                                f"commit became due in cycle {due}, more than SLV_IRC_COMMIT_HOLD_MAX = {bound}"]
+
+    # one cycle earlier the commit falls on the bound
+    timeline = hold_timeline([alloc])
+    take(timeline, irc_packet_beats(alloc, 0))
+    strobe = timeline.strobe(slot=True)
+    timeline.apb.append(ApbResult(True, spec.SLV_REG_ARM, 1, False, timeline.tick()))
+    timeline.cycle = due + bound - 3
+    second = timeline.strobe(slot=True)
+    model = run_with_commits(timeline, [second + COMMIT_DUE["strobe"]])
+    assert not model.violations, model.violations
+
+
+def test_model_hold_abandoned_prb_rest_not_late():
+    alloc = Allocation(0x7D6, 0, 4, layers=2, mod=QAM16, irc=True)
+    timeline = hold_timeline([alloc])
+    beats = irc_packet_beats(alloc, 0)
+
+    # PRB 0 whole and the pair of PRB 1 taken before the commit becomes due, and SLOT_NEXT loaded in the capture
+    # cycle with the pending slot's number, so that the write bank keeps slot 0 after the commit
+    take(timeline, beats[:IRC_PRB_BEATS + spec.SLV_COV_BEATS])
+    strobe = timeline.strobe(slot=True)
+    timeline.apb.append(ApbResult(True, spec.SLV_REG_SLOT_NEXT, 0, False, timeline.tick()))
+    due = strobe + COMMIT_DUE["strobe"]
+    commit = due + HELD_CYCLES
+    timeline.cycle = commit
+    take(timeline, beats[IRC_PRB_BEATS + spec.SLV_COV_BEATS:])
+    model = run_with_commits(timeline, [commit])
+
+    # PRB 1 leaves dropped once its twelve tile beats are in, PRBs 2 and 3 are written to the new write bank
+    assert not model.violations, model.violations
+    assert [(s.cycle, s.commit, s.abandoned, s.written) for s in model.swaps] == [(due, commit, 1, (0,))]
+    assert model.counters["LATE_CHAN"] == 0
+    assert model.irc_counters["COV_MISPLACED"] == 1
+    assert model.write_bank.slot == 0 and sorted(model.write_bank.whitening) == [2, 3]
+    assert sorted(model.write_bank.tiles) == list(range(2 * spec.SLV_TILES_PER_PRB, 4 * spec.SLV_TILES_PER_PRB))
+
+
+def test_model_hold_retag_same_number_ends_claim():
+    alloc = Allocation(0x7D8, 0, 1, layers=2, mod=QAM16, irc=True)
+    timeline = hold_timeline([alloc])
+
+    # a whole PRB holds the commit of slot 0, SLOT_NEXT is loaded with 0 and the table armed again, and the
+    # second strobe's capture retags the write bank with the same number
+    take(timeline, irc_packet_beats(alloc, 0))
+    strobe = timeline.strobe(slot=True)
+    due = strobe + COMMIT_DUE["strobe"]
+    timeline.apb.append(ApbResult(True, spec.SLV_REG_SLOT_NEXT, 0, False, timeline.tick()))
+    timeline.apb.append(ApbResult(True, spec.SLV_REG_ARM, 1, False, timeline.tick()))
+    timeline.cycle = due + SECOND_STROBE_AFTER_DUE - 1
+    second = timeline.strobe(slot=True)
+    commit = second + COMMIT_DUE["strobe"]
+    timeline.cycle = commit
+    timeline.symbol(0)
+    model = run_with_commits(timeline, [commit])
+
+    # the retag ends the PRB's claim, so it is not written and holds the commit no longer
+    assert not model.violations, model.violations
+    assert model.counters["SLOT_SKIPPED"] == 1
+    assert [(s.slot, s.commit, s.written) for s in model.swaps] == [(0, commit, ())]
+    assert [(t.slot, t.erase, t.irc) for t in model.tiles] == [(0, True, False)] * 3
+    assert model.irc_counters["IRC_MISMATCH"] == 3
+
+    # a commit still held by the PRB after the retag breaks the rule
+    late = due + SECOND_STROBE_AFTER_DUE + HELD_CYCLES
+    timeline.re.clear()
+    timeline.cycle = late
+    timeline.symbol(0)
+    model = run_with_commits(timeline, [late])
+    assert model.violations == [f"commit of slot 0 held from cycle {commit} to {late}, while the covariance unit "
+                                "held no whole PRB for the write bank"]
