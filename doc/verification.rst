@@ -115,12 +115,48 @@ after its condition. Counter and interrupt reads within 16 cycles of a
 condition are left undecided, because their latency is not specified. The
 statistics page is predicted bit for bit by ``dv/model/stats_model.py`` from
 the lane model's records, with the publication time taken from the commit
-cycle.
+cycle, which is described next.
+
+The model takes the commit of a pending table as due in the second cycle
+after the slot strobe when the ingest allows it then, in the cycle after the
+handshake that ends the active slot's symbol 13, or, for a symbol 0 waiting
+at the port, in the latest of its first offer, the cycle after the capture
+and the cycle after the last symbol ended. How long a commit is held depends
+on the whitening inside the covariance unit, so the model does not predict
+it. A test that watches the commits (``test_top_irc_hold.py`` sees them on
+``irq`` with only IRQ_STATUS bit COMMIT unmasked) passes their cycles to
+``TopModel.run(..., commits=)``.
+Each due commit then takes the first observed commit at or after its due
+cycle, the banks swap at that commit, and the statistics page of the ending
+slot is placed from it. The replay applies the swap in the due cycle, which
+leaves the banks as they are at the commit, because no channel beat may be
+taken in between. Without observed commits the due cycle stands for the
+commit.
 
 The model also flags transfers that the specification says must wait: a
 symbol's first beat taken before its strobe or with no table to commit, a
 channel beat taken while its tag is ahead of the write bank, and any transfer
-before the ports are ready.
+before the ports are ready. With observed commits it flags, for every kind of
+commit:
+
+- a channel beat taken from the due cycle up to and including the commit;
+- a commit more than ``SLV_IRC_COMMIT_HOLD_MAX`` cycles after its due cycle,
+  with the bound read from ``slv_irc.vh`` (a missing definition is flagged
+  too);
+- a due commit that no observed commit matches, and an observed commit where
+  none was due;
+- the first beat of the new slot's first symbol taken in or before the
+  commit cycle;
+- a commit held while the covariance unit held no whole PRB for the write
+  bank.
+
+The last check is left out while erased tiles of an early end may still be
+issued, because the due cycle is then not known. A slot strobe before an
+observed commit replaces the held table. The model takes that commit back,
+counts the skipped slot, retags the write bank and bounds the commit of the
+replacing table from the cycle in which the replaced table's commit became
+due. Without observed commits only the due cycle is checked for channel
+beats.
 
 Checks on every run
 -------------------
@@ -351,10 +387,19 @@ index) is written to the write bank. A plain packet clears the entry of every
 PRB it writes, from row 0 of its first tile and of every tile whose index is
 a multiple of 3. The whitening entries swap and clear with the channel banks.
 W, e, the whitened channel rows, the whitened REs and the noise reciprocal
-2^(-2e) come from the bit-exact model ``dv/model/irc_model.py``. The model
-writes a good PRB in the cycle its last beat is admitted, so tests keep IRC
-packets away from a commit, where the channel store rechecks the slot tag of
-beats that leave the unit later.
+2^(-2e) come from the bit-exact model ``dv/model/irc_model.py``.
+
+The model writes a good PRB in the cycle its last tile beat is admitted,
+while the design writes it with its twelfth output beat, up to 62 cycles
+later. Both give the same banks at every commit, because a whole PRB holds
+the commit until it is written, and a retag before then ends its claim on the
+write bank, so the retag clears the model's early write as well. A commit
+spoils the PRB of which only part was taken. The PRB stays current and leaves
+as dropped by the framing steps: after its twelfth tile beat when the rest of
+its packet is written after the commit (SLOT_NEXT loaded with the pending
+slot's number), or with the next covariance beat, TLAST or start of packet
+that reaches the unit. The admission drops the beats of a late covariance
+packet, so they never release it.
 
 At tile formation the tile is checked against the committed descriptor, for
 every tile with data whatever its channel valid bit, and not for the erased
@@ -422,6 +467,117 @@ before.
        is under way, an IRC_CTRL write waiting through the reset that
        completes on the ready edge, the packet's remainder dropped and the
        next slot detected
+
+The commit hold is tested in ``test_top_irc_hold.py``. Its top-level tests
+watch the commits on ``irq`` and pass them to the model, and each checks the
+commit cycle against the due cycle and the bound, which PRBs are whitened and
+which erased, and the counters. The results are those of a run of the file
+at commit 073fff0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 52 18
+
+   * - Test (``test_top_irc_hold.py``)
+     - Checks
+     - Result
+   * - ``irc_hold_strobe_mid_packet``
+     - slot strobe after tile beat 4 of PRB 7 of a 20-PRB IRC packet, then a
+       late IRC packet that leaves the abandoned PRB inside the unit: PRBs 0
+       to 6 whitened, the rest erased, two late packets, no dropped PRB
+     - pass, not held
+   * - ``irc_hold_strobe_after_prb``
+     - slot strobe right after PRB 7's last tile beat, then a packet for slot
+       1 whose start releases the abandoned PRB 8 as a dropped PRB
+     - pass, held 58 cycles
+   * - ``irc_hold_strobe_after_last_beat``
+     - slot strobe right after the last beat of a 6-PRB packet: every PRB
+       whitened, STATUS pending and deferred through the hold, a late packet
+       offered from the due cycle taken the cycle after the commit
+     - pass, held 58 cycles
+   * - ``plain_packet_across_strobe``
+     - a plain packet across the strobe: the commit exactly in the due cycle,
+       beats taken in the cycles before and after it but not in it, the
+       tiles after the cut erased
+     - pass
+   * - ``irc_hold_deferred_commit_held``
+     - commit due at the end of symbol 13 with PRB 0 of an IRC packet whole:
+       the commit held and PRB 0 alone whitened
+     - pass, held 53 cycles
+   * - ``irc_hold_deferred_commit_abandoned``
+     - the same with PRB 0 taken in part: commit in the due cycle, PRB 0
+       abandoned and every PRB erased
+     - pass
+   * - ``irc_hold_waiting_symbol0``
+     - commit made due by a waiting symbol 0 and held, a late packet offered
+       through the hold, symbol 0 and the late packet taken the cycle after
+       the commit
+     - pass, held 58 cycles
+   * - ``irc_hold_second_slot_strobe``
+     - a second slot strobe 20 cycles into the hold with the table armed
+       again: one skipped slot, the commit in the second cycle after that
+       strobe, every tile of the replacing table erased
+     - pass
+   * - ``irc_hold_statistics_page``
+     - the page of slot 0 placed from the held commit, STATS_STATUS read
+       where an unheld commit would place it
+     - pass, held 58 cycles
+   * - ``irc_retag_with_whole_prb_inside``
+     - a SLOT_NEXT load of another number 4 cycles after a PRB is whole:
+       neither store keeps it, a PRB written again for the new number is
+       whitened
+     - pass
+   * - ``irc_hold_abandon_rest_written``
+     - SLOT_NEXT loaded with the pending slot's number in the capture cycle
+       and PRB 2 of a 6-PRB packet taken in part: the first table whitens
+       PRBs 0 and 1, PRB 2 leaves dropped after its twelve tile beats, and
+       the same table armed again whitens PRBs 3 to 5
+     - pass, held 54 cycles
+   * - ``irc_hold_second_strobe_same_number``
+     - as ``irc_hold_second_slot_strobe`` with SLOT_NEXT loaded with the
+       pending slot's number, so that the replacing capture's retag keeps
+       it: commit in the second cycle after the second strobe, the held PRB
+       not written
+     - expected failure (known issues)
+   * - ``test_model_hold_abandons_partly_taken_prb``,
+       ``test_model_hold_late_irc_start_does_not_release_abandoned_prb``,
+       ``test_model_plain_beats_around_due_cycle``
+     - the model alone: an abandoned PRB released by the next packet but not
+       by a late IRC packet, plain beats around the due cycle and a beat in
+       it flagged
+     - pass
+   * - ``test_model_beat_inside_held_commit``,
+       ``test_model_beat_after_held_commit``,
+       ``test_model_commit_past_bound_or_missing``,
+       ``test_model_symbol_before_observed_commit``
+     - the model with observed commits: beats inside a held commit flagged,
+       a beat after it and the statistics commit taken from it, a commit past
+       the bound and a missing one flagged, symbol 0 before the commit
+       flagged
+     - pass
+   * - ``test_model_second_strobe_replaces_held_table``,
+       ``test_model_hold_second_strobe_replaces_held_table``
+     - a second slot strobe before the observed commit replaces the held
+       table and counts a skipped slot, a commit seen before it keeps the
+       first table, and a commit held after the replacing capture is flagged
+     - pass
+   * - ``test_model_hold_replacing_commit_bounded_from_first_due``
+     - the replacing table's commit one cycle past the bound counted from the
+       replaced table's due cycle is flagged, on the bound it is not
+     - pass
+   * - ``test_model_hold_abandoned_prb_rest_not_late``
+     - with SLOT_NEXT loaded with the pending slot's number, the abandoned
+       PRB leaves dropped after its tile beats and PRBs 2 and 3 are written
+       to the new write bank
+     - pass
+   * - ``test_model_hold_retag_same_number_ends_claim``
+     - a replacing capture that retags with the same number ends the held
+       PRB's claim, so its tiles are erased, and a commit still held after
+       it is flagged
+     - pass
+   * - ``test_model_slot_next_retag_clears_both_stores``
+     - a SLOT_NEXT retag clears the tiles and entries of both stores
+     - pass
 
 Cover points
 ------------
@@ -511,12 +667,14 @@ reasons in ``dv/coverage/exclusions.csv``. The cover properties of
 ``rtl/checkers/slv_cover_chk.sv`` are counted in the same report, and a cover
 point that no run reaches fails it, unless ``exclusions.csv`` lists it with
 the reason that no test can reach it yet. Such an entry fails the report as
-soon as a run reaches the point, so it leaves with the gap. Two points are
-listed, ``c_ws_write_refused`` and ``c_irc_commit_in_flight``. Both need the
-commit hold of covariance packets (Channel store chapter) to be released by
-its 80 quiet cycles or by a retag while beats are still inside the covariance
-unit, which no test drives and the top-level model does not model. CI runs the
-tests only once, with coverage on.
+soon as a run reaches the point, so it leaves with the gap. No point is listed
+at present. The points of the commit hold are reached by the hold tests:
+``c_irc_commit_held`` by the nine tests of ``test_top_irc_hold.py`` whose
+commit is held, and ``c_irc_commit_abandon`` by ``irc_hold_strobe_mid_packet``,
+``irc_hold_strobe_after_prb``, both ``irc_hold_deferred_commit`` tests and
+``irc_hold_abandon_rest_written``. This was seen in the coverage data of
+``test_top_irc_hold.py`` run alone with ``SLV_COVERAGE=1``, not in a run of the
+whole suite. CI runs the tests only once, with coverage on.
 
 Results
 -------
@@ -563,11 +721,24 @@ development worktree before its first commit, five in one run and
 corrected, with 49 statistics reads equal to the model's. Its model tests
 pass as well.
 
-The model writes a good IRC PRB in the cycle its last beat is admitted, while
-the RTL writes it up to about 80 cycles later, and defers a commit until the
-last PRB of an IRC packet has left the covariance unit. The model does not
-follow that deferral, so the top-level tests keep the slot strobes at least
-a few cycles away from IRC packets, and the acceptance tests 200 cycles.
+Only ``test_top_irc_hold.py`` passes the observed commits to the model. The
+other top-level tests take the due cycle as the commit, so they keep the slot
+strobes at least a few cycles away from IRC packets, and the acceptance tests
+200 cycles, where no commit is held.
+
+``irc_hold_second_strobe_same_number`` is an expected failure. SLOT_NEXT is
+loaded with the pending slot's number during a held commit, and a second slot
+strobe 20 cycles after the due cycle replaces the table. Its retag keeps the
+number, and the whole PRB inside the covariance unit keeps its claim on the
+write bank. The commit came in cycle 144 instead of 108, the cycle after the
+capture, and the PRB's three tiles were detected whitened from the bank that
+the retag had cleared (ERASED_TILE 6 instead of 9, IRC_MISMATCH 0 instead of
+3).
+
+The check of a commit held without a whole PRB accepts any good PRB written
+to the write bank since the last swap or retag, however long before the due
+cycle, so it catches a hold with no such PRB but not one that lasts too long
+after it.
 
 Before the detection order, the smallest deadline margin of the four-symbol
 run was 94 cycles in ``four_symbols_sink_80_percent`` and 96 in
@@ -587,11 +758,10 @@ allocated tiles. No top-level test covers a clear of counter STATS_OVERRUN or
 STATS_DROPPED, the saturation of STATS_DROPPED, drops from several lanes in
 one cycle (the unit test does) or the publication number passing 65,535.
 
-The model takes the earliest possible commit, so tests keep channel packets
-away from the few cycles around a commit, where the model and the design may
-judge a beat differently. The STATUS ``deferred`` bit is not modelled, the
-interrupt is checked only for invalid descriptors, and the 32-bit counter wrap
-is not reached.
+The STATUS ``pending`` and ``deferred`` bits are not modelled. The hold tests
+check them around each commit against their own rule. The interrupt is
+checked only for invalid descriptors and, in the hold tests, for the commit,
+and the 32-bit counter wrap is not reached.
 
 Mutants
 -------
