@@ -35,6 +35,7 @@ module slv_irc_chk (
     irc_eng_start,
     irc_eng_busy,
     irc_eng_pend_q,
+    irc_cov_q,
     irc_issue_fire,
     irc_wcol_valid,
     irc_entry_q,
@@ -88,6 +89,7 @@ module slv_irc_chk (
   input wire irc_eng_start;
   input wire irc_eng_busy;
   input wire irc_eng_pend_q;
+  input wire [SLV_COV_FLAT_W-1:0] irc_cov_q;
   input wire irc_issue_fire;
   input wire irc_wcol_valid;
   input wire [SLV_WS_ENTRY_W-1:0] irc_entry_q;
@@ -206,9 +208,11 @@ module slv_irc_chk (
   assert property (@(posedge clk) disable iff (!chk_released)
       irc_eng_start |-> !irc_eng_busy && !irc_eng_pend_q);
 
-  // the covariance stays put until the factorization has placed it
+  // The factorization places the covariance in the cycle after its start, which its own checker
+  // states, so the register must not change at the end of the start cycle. A beat taken in the
+  // next cycle lands after the read.
   a_cov_stable :
-  assert property (@(posedge clk) disable iff (!chk_released) irc_eng_start |=> !irc_acc_cov);
+  assert property (@(posedge clk) disable iff (!chk_released) irc_eng_start |=> $stable(irc_cov_q));
 
   // w stays put while the column unit uses it
   a_w_stable :

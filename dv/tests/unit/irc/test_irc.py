@@ -1212,9 +1212,6 @@ EXPECTED_FAILURES = {
     "drop_after_start_budget": "the drain of a dropped PRB whose factorization has started waits for the result "
                                "before its twelve beats leave, so the next beat waits 66 cycles against the budget "
                                "of 64, and the checker's a_prb_budget stops the run",
-    "framing_tlast_on_first_tile_beat": "the checker's a_cov_stable stops the run on a covariance beat taken in the "
-                                        "cycle after the factorization starts, although the factorization has read "
-                                        "the covariance by the end of that cycle",
 }
 
 
