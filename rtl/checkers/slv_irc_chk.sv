@@ -35,6 +35,8 @@ module slv_irc_chk (
     irc_eng_start,
     irc_eng_busy,
     irc_eng_pend_q,
+    irc_eng_q,
+    irc_taken_q,
     irc_cov_q,
     irc_issue_fire,
     irc_wcol_valid,
@@ -89,6 +91,8 @@ module slv_irc_chk (
   input wire irc_eng_start;
   input wire irc_eng_busy;
   input wire irc_eng_pend_q;
+  input wire irc_eng_q;
+  input wire irc_taken_q;
   input wire [SLV_COV_FLAT_W-1:0] irc_cov_q;
   input wire irc_issue_fire;
   input wire irc_wcol_valid;
@@ -213,6 +217,18 @@ module slv_irc_chk (
   // next cycle lands after the read.
   a_cov_stable :
   assert property (@(posedge clk) disable iff (!chk_released) irc_eng_start |=> $stable(irc_cov_q));
+
+  // a good prb has started the factorization, and its result stays reserved until it is taken
+  a_good_started :
+  assert property (@(posedge clk) disable iff (!chk_released) irc_close && !irc_close_bad |-> irc_eng_q);
+
+  a_result_reserved :
+  assert property (@(posedge clk) disable iff (!chk_released)
+      irc_drain_q && !irc_rec_bad_q && !irc_taken_q |-> irc_eng_pend_q);
+
+  // a dropped prb leaves without waiting for the factorization
+  a_drop_offered :
+  assert property (@(posedge clk) disable iff (!chk_released) irc_drain_q && irc_rec_bad_q |-> irc_out_valid);
 
   // w stays put while the column unit uses it
   a_w_stable :

@@ -115,7 +115,6 @@ module slv_irc (
   reg irc_drain_q;
   reg irc_taken_q;
   reg irc_rec_bad_q;
-  reg irc_rec_eng_q;
   reg irc_rec_first_q;
   reg irc_rec_last_q;
   reg irc_rec_over_q;
@@ -348,21 +347,24 @@ module slv_irc (
       .chol_floor     (irc_eng_floor)
   );
 
-  // a result is pending from its start until the drain takes it
-  wire irc_take_result = irc_drain_q && irc_rec_eng_q && !irc_taken_q && !irc_eng_busy;
+  // only a good prb takes a result, every good prb has started the factorization
+  wire irc_take_result = irc_drain_q && !irc_rec_bad_q && !irc_taken_q && !irc_eng_busy;
 
+  // The result stays reserved while the engine runs or the open prb has started it, and is
+  // released in the first idle cycle after that. A good prb in the drain takes it in that same
+  // cycle, while a dropped prb never waits for it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irc_eng_pend_q <= 1'b0;
     end else if (irc_eng_start) begin
       irc_eng_pend_q <= 1'b1;
-    end else if (irc_take_result) begin
+    end else if (!irc_eng_busy && !irc_eng_q) begin
       irc_eng_pend_q <= 1'b0;
     end
   end
 
-  // drain with the result, whitening in place and twelve output beats
-  wire irc_go = irc_drain_q && (irc_taken_q || !irc_rec_eng_q);
+  // drain, with the result for a good prb, whitening in place and twelve output beats
+  wire irc_go = irc_drain_q && (irc_taken_q || irc_rec_bad_q);
   wire irc_issue_fire = irc_go && !irc_rec_bad_q && (irc_issue_q != BEAT_FULL);
   wire [1:0] irc_emit_tile = irc_emit_q[BEAT_W-1:ROW_W];
   wire irc_emit_ready = irc_rec_bad_q || (irc_wb_q > {irc_emit_tile, ROW_LAST});
@@ -405,14 +407,12 @@ module slv_irc (
     if (!rst_n) begin
       irc_drain_q     <= 1'b0;
       irc_rec_bad_q   <= 1'b0;
-      irc_rec_eng_q   <= 1'b0;
       irc_rec_first_q <= 1'b0;
       irc_rec_last_q  <= 1'b0;
       irc_rec_over_q  <= 1'b0;
     end else if (irc_close) begin
       irc_drain_q     <= 1'b1;
       irc_rec_bad_q   <= irc_close_bad;
-      irc_rec_eng_q   <= irc_eng_q || irc_eng_start;
       irc_rec_first_q <= irc_first_q || (irc_in_sop && !irc_close_cut);
       irc_rec_last_q  <= irc_close_take && irc_in_last;
       irc_rec_over_q  <= irc_over_q;

@@ -1066,7 +1066,8 @@ async def prb_cycle_budget(dut):
 
 @cocotb.test()
 async def drop_after_start_budget(dut):
-    """A PRB cut by TLAST on its first tile beat, a one-beat packet at once: at most SLV_IRC_PRB_CYCLES stall cycles."""
+    """A PRB cut by TLAST on its first tile beat, then a one-beat packet and a good one, each held at most
+    SLV_IRC_PRB_CYCLES cycles."""
     bench = IrcBench(dut, SEED_IRC_DROP_BUDGET)
     await bench.start()
     rng = bench.rng
@@ -1080,11 +1081,17 @@ async def drop_after_start_budget(dut):
     bench.set_loading(0, 0)
     await bench.run(cut + lone + good)
     held = sum(1 for _, taken in bench.stalls if taken == len(cut))
-    dut._log.info(f"stall cycles of the one-beat packet behind the cut PRB: {held}")
+    # the good packet's first tile beat waits for the factorization of the cut prb to end
+    engine_wait = sum(1 for _, taken in bench.stalls if taken >= len(cut) + len(lone))
+    dut._log.info(f"stall cycles of the one-beat packet behind the cut PRB: {held}, "
+                  f"of the good packet behind it: {engine_wait}")
     failures = []
     if held > PRB_CYCLES:
         failures.append(f"drop_after_start_budget: the one-beat packet waits {held} cycles behind the cut PRB 10, "
                         f"budget {PRB_CYCLES}")
+    if engine_wait > PRB_CYCLES:
+        failures.append(f"drop_after_start_budget: the good packet waits {engine_wait} cycles behind the cut PRB 10 "
+                        f"and the one-beat packet, budget {PRB_CYCLES}")
     expected = model_of([(beat, 0, 0) for beat in cut + lone + good])
     compare(bench, expected, "drop_after_start_budget", failures)
     assert [prb for prb, _ in expected.writes] == [30] and expected.misplaced == 2
@@ -1208,11 +1215,7 @@ def irc_sources():
 COCOTB_TESTS = re.findall(r"^@cocotb\.test\(\)\nasync def (\w+)", Path(__file__).read_text(), re.MULTILINE)
 
 # cocotb tests that fail against the unit, with the reason
-EXPECTED_FAILURES = {
-    "drop_after_start_budget": "the drain of a dropped PRB whose factorization has started waits for the result "
-                               "before its twelve beats leave, so the next beat waits 66 cycles against the budget "
-                               "of 64, and the checker's a_prb_budget stops the run",
-}
+EXPECTED_FAILURES = {}
 
 
 @pytest.mark.parametrize("testcase", [
