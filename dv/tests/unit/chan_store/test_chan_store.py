@@ -241,7 +241,7 @@ class ChanBench:
         irc = self.dut.u_irc
         if not int(irc.irc_drain_q.value) or int(irc.irc_rec_bad_q.value):
             return "no whole prb"
-        if int(irc.irc_rec_eng_q.value) and not int(irc.irc_taken_q.value):
+        if not int(irc.irc_taken_q.value):
             return "waiting for the factorization"
         return "in the drain"
 
