@@ -18,6 +18,7 @@ module slv_irc_chol (
   `include "slv_params.vh"
   `include "slv_irc.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "slv_irc_arith.vh"
 
   input wire clk;
   input wire rst_n;
@@ -33,8 +34,6 @@ module slv_irc_chol (
   output reg chol_floor;
 
   // word formats of the factorization
-  localparam ACC_W = 44;
-  localparam ACC_FRAC = 34;
   localparam L_W = 20;
   localparam L_FRAC = 17;
   localparam LWIN_W = 23;
@@ -45,23 +44,15 @@ module slv_irc_chol (
   localparam VWIN_FRAC = 20;
   localparam FLOOR_SHIFT = 4;
 
-  // reciprocal square root result
-  localparam Y_FRAC = 18;
-  localparam Y_W = Y_FRAC + 1;
-
   // shift fields, all signed
-  localparam SH_W = 8;
-  localparam LEAD_W = 6;
-  localparam K_W = 6;
-  localparam [SH_W-1:0] PLACE_BASE = ACC_FRAC - SLV_COV_FRAC;
-  localparam [SH_W-1:0] NVAR_BASE = ACC_FRAC - SLV_NVAR_FRAC;
-  localparam [K_W-1:0] LWIN_BASE = ACC_FRAC - LWIN_FRAC;
-  localparam [K_W-1:0] VWIN_BASE = L_FRAC + V_FRAC - VWIN_FRAC;
-  localparam LOUT_SHIFT = LWIN_FRAC + Y_FRAC - L_FRAC;
-  localparam VOUT_SHIFT = VWIN_FRAC + Y_FRAC - V_FRAC;
-  localparam [SH_W-1:0] VDIAG_BASE = Y_FRAC - V_FRAC;
+  localparam [SLV_IRC_SH_W-1:0] PLACE_BASE = SLV_IRC_ACC_FRAC - SLV_COV_FRAC;
+  localparam [SLV_IRC_SH_W-1:0] NVAR_BASE = SLV_IRC_ACC_FRAC - SLV_NVAR_FRAC;
+  localparam [SLV_IRC_K_W-1:0] LWIN_BASE = SLV_IRC_ACC_FRAC - LWIN_FRAC;
+  localparam [SLV_IRC_K_W-1:0] VWIN_BASE = L_FRAC + V_FRAC - VWIN_FRAC;
+  localparam LOUT_SHIFT = LWIN_FRAC + SLV_IRC_Y_FRAC - L_FRAC;
+  localparam VOUT_SHIFT = VWIN_FRAC + SLV_IRC_Y_FRAC - V_FRAC;
   localparam W_SHIFT = V_FRAC - SLV_WM_FRAC;
-  localparam [LEAD_W-1:0] NVAR_LEAD_BASE = SLV_NVAR_FRAC;
+  localparam [SLV_IRC_LEAD_W-1:0] NVAR_LEAD_BASE = SLV_NVAR_FRAC;
 
   // complex unit operands and products
   localparam A_W = 25;
@@ -75,34 +66,21 @@ module slv_irc_chol (
   localparam [1:0] LOAD_PLACE = 2'd0;
   localparam [1:0] LOAD_ADD = 2'd1;
 
-  localparam [ACC_W-1:0] ACC_ONE = 1;
+  localparam [SLV_IRC_ACC_W-1:0] ACC_ONE = 1;
   localparam [V_W-1:0] V_MAX = {1'b0, {(V_W - 1) {1'b1}}};
 
   // rounding and saturation work two bits wider than the accumulators, because a pivot at a
   // small floor shifts the window of a scale left by up to two bits
-  localparam WIDE_W = ACC_W + 2;
+  localparam WIDE_W = SLV_IRC_ACC_W + 2;
   localparam [WIDE_W-1:0] WIDE_ONE = 1;
-
-  // shift helpers, left for a nonnegative amount and right for a negative one
-  function [ACC_W-1:0] shift_floor;
-    input [ACC_W-1:0] value;
-    input [SH_W-1:0] amount;
-    begin
-      if (amount[SH_W-1]) begin
-        shift_floor = $signed(value) >>> (~amount + 1'b1);
-      end else begin
-        shift_floor = value << amount;
-      end
-    end
-  endfunction
 
   // round half up into a narrower word for a positive amount, exact for the rest
   function [WIDE_W-1:0] shift_round_right;
     input [WIDE_W-1:0] value;
-    input [SH_W-1:0] amount;
+    input [SLV_IRC_SH_W-1:0] amount;
     reg [WIDE_W-1:0] partial;
     begin
-      if (amount[SH_W-1] || amount == {SH_W{1'b0}}) begin
+      if (amount[SLV_IRC_SH_W-1] || amount == {SLV_IRC_SH_W{1'b0}}) begin
         shift_round_right = value << (~amount + 1'b1);
       end else begin
         partial = $signed(value) >>> (amount - 1'b1);
@@ -179,37 +157,34 @@ module slv_irc_chol (
   end
 
   // exponent, working unit and placements from the packet's fields at the start
-  reg     [LEAD_W-1:0] chol_nvar_lead;
-  integer              bit_idx;
-
-  always @(*) begin
-    chol_nvar_lead = {LEAD_W{1'b0}};
-    for (bit_idx = 0; bit_idx < SLV_NVAR_W; bit_idx = bit_idx + 1) begin
-      if (chol_nvar[bit_idx]) begin
-        chol_nvar_lead = bit_idx[LEAD_W-1:0];
-      end
-    end
-  end
-
-  wire [LEAD_W-1:0] chol_e_twice_raw = chol_nvar_lead - NVAR_LEAD_BASE;
-  wire [SH_W-1:0] chol_e_twice = {
-    {(SH_W - LEAD_W) {chol_e_twice_raw[LEAD_W-1]}}, chol_e_twice_raw[LEAD_W-1:1], 1'b0
+  wire [SLV_IRC_LEAD_W-1:0] chol_nvar_lead = slv_irc_lead(
+      {{(SLV_IRC_ACC_W - SLV_NVAR_W) {1'b0}}, chol_nvar}
+  );
+  wire [SLV_IRC_LEAD_W-1:0] chol_e_twice_raw = chol_nvar_lead - NVAR_LEAD_BASE;
+  wire [SLV_IRC_SH_W-1:0] chol_e_twice = {
+    {(SLV_IRC_SH_W - SLV_IRC_LEAD_W) {chol_e_twice_raw[SLV_IRC_LEAD_W-1]}},
+    chol_e_twice_raw[SLV_IRC_LEAD_W-1:1],
+    1'b0
   };
-  wire [SH_W-1:0] chol_cexp_wide = {{(SH_W - SLV_CEXP_W) {chol_cexp[SLV_CEXP_W-1]}}, chol_cexp};
-  wire [SH_W-1:0] chol_cexp_even = {chol_cexp_wide[SH_W-1:1], 1'b0};
+  wire [SLV_IRC_SH_W-1:0] chol_cexp_wide = {
+    {(SLV_IRC_SH_W - SLV_CEXP_W) {chol_cexp[SLV_CEXP_W-1]}}, chol_cexp
+  };
+  wire [SLV_IRC_SH_W-1:0] chol_cexp_even = {chol_cexp_wide[SLV_IRC_SH_W-1:1], 1'b0};
   wire chol_cexp_above = ($signed(chol_cexp_even) > $signed(chol_e_twice));
-  wire [SH_W-1:0] chol_domain = chol_cexp_above ? chol_cexp_even : chol_e_twice;
-  wire [SH_W-1:0] chol_nvar_place = NVAR_BASE - chol_domain;
+  wire [SLV_IRC_SH_W-1:0] chol_domain = chol_cexp_above ? chol_cexp_even : chol_e_twice;
+  wire [SLV_IRC_SH_W-1:0] chol_nvar_place = NVAR_BASE - chol_domain;
   wire chol_nvar_zero = (chol_nvar == {SLV_NVAR_W{1'b0}});
-  wire [SH_W-1:0] chol_load_shift_wide = {{(SH_W - SLV_IRC_LOAD_SHIFT_W) {1'b0}}, chol_load_shift};
+  wire [SLV_IRC_SH_W-1:0] chol_load_shift_wide = {
+    {(SLV_IRC_SH_W - SLV_IRC_LOAD_SHIFT_W) {1'b0}}, chol_load_shift
+  };
 
   reg [SLV_NVAR_W-1:0] chol_nvar_q;
   reg chol_nvar_zero_q;
   reg chol_load_en_q;
-  reg [SH_W-1:0] chol_place_q;
-  reg [SH_W-1:0] chol_load_sh_q;
-  reg [SH_W-1:0] chol_floor_sh_q;
-  reg [SH_W-1:0] chol_t_q;
+  reg [SLV_IRC_SH_W-1:0] chol_place_q;
+  reg [SLV_IRC_SH_W-1:0] chol_load_sh_q;
+  reg [SLV_IRC_SH_W-1:0] chol_floor_sh_q;
+  reg [SLV_IRC_SH_W-1:0] chol_t_q;
   reg [SLV_WEXP_W-1:0] chol_e_q;
 
   always @(posedge clk) begin
@@ -228,46 +203,41 @@ module slv_irc_chol (
   assign chol_wexp = chol_e_q;
 
   // covariance placed into the accumulators, then the loading added to the diagonal
-  wire [ACC_W-1:0] chol_nvar_acc = {{(ACC_W - SLV_NVAR_W) {1'b0}}, chol_nvar_q};
-  wire [ACC_W-1:0] chol_load_value = chol_load_en_q ? shift_floor(
+  wire [SLV_IRC_ACC_W-1:0] chol_nvar_acc = {{(SLV_IRC_ACC_W - SLV_NVAR_W) {1'b0}}, chol_nvar_q};
+  wire [SLV_IRC_ACC_W-1:0] chol_load_value = chol_load_en_q ? slv_irc_shift_floor(
       chol_nvar_acc, chol_load_sh_q
-  ) : {ACC_W{1'b0}};
-  wire [ACC_W-1:0] chol_floor_raw = chol_nvar_zero_q ? shift_floor(
+  ) : {SLV_IRC_ACC_W{1'b0}};
+  wire [SLV_IRC_ACC_W-1:0] chol_floor_raw = chol_nvar_zero_q ? slv_irc_shift_floor(
       ACC_ONE, chol_floor_sh_q
-  ) : shift_floor(
+  ) : slv_irc_shift_floor(
       chol_nvar_acc, chol_floor_sh_q
   );
   wire chol_acc_place = chol_load_q && (chol_load_step_q == LOAD_PLACE);
   wire chol_acc_load = chol_load_q && (chol_load_step_q == LOAD_ADD);
 
-  reg [ACC_W-1:0] chol_floor_q;
-  reg [ACC_W-1:0] chol_load_value_q;
+  reg [SLV_IRC_ACC_W-1:0] chol_floor_q;
+  reg [SLV_IRC_ACC_W-1:0] chol_load_value_q;
 
   always @(posedge clk) begin
     if (chol_acc_place) begin
-      chol_floor_q      <= (chol_floor_raw == {ACC_W{1'b0}}) ? ACC_ONE : chol_floor_raw;
+      chol_floor_q      <= (chol_floor_raw == {SLV_IRC_ACC_W{1'b0}}) ? ACC_ONE : chol_floor_raw;
       chol_load_value_q <= chol_load_value;
     end
   end
 
   // reciprocal square root, one pivot at a time in a six-stage pipeline
-  reg [ACC_W-1:0] chol_diag_q[0:SLV_MAT_DIAG-1];
-  reg [K_W-1:0] chol_k_q[0:SLV_MAT_DIAG-1];
-  reg [Y_W-1:0] chol_y_q[0:SLV_MAT_DIAG-1];
+  reg [SLV_IRC_ACC_W-1:0] chol_diag_q[0:SLV_MAT_DIAG-1];
+  reg [SLV_IRC_K_W-1:0] chol_k_q[0:SLV_MAT_DIAG-1];
+  reg [SLV_IRC_Y_W-1:0] chol_y_q[0:SLV_MAT_DIAG-1];
 
   wire chol_rs_valid_s0 = chol_run && sched_rsqrt_valid;
-  wire [K_W-1:0] chol_rs_k_s0;
+  wire [SLV_IRC_K_W-1:0] chol_rs_k_s0;
   wire chol_rs_floored;
   wire chol_rs_valid_s5;
   wire [1:0] chol_rs_row_s5;
-  wire [Y_W-1:0] chol_rs_y_s5;
+  wire [SLV_IRC_Y_W-1:0] chol_rs_y_s5;
 
-  slv_irc_rsqrt #(
-      .ACC_W   (ACC_W),
-      .ACC_FRAC(ACC_FRAC),
-      .K_W     (K_W),
-      .Y_FRAC  (Y_FRAC)
-  ) u_rsqrt (
+  slv_irc_rsqrt u_rsqrt (
       .clk           (clk),
       .rst_n         (rst_n),
       .rsqrt_in_valid(chol_rs_valid_s0),
@@ -306,11 +276,12 @@ module slv_irc_chol (
 
   // diagonal of v from y, k and t
   reg [V_W-1:0] chol_vd_q[0:SLV_MAT_DIAG-1];
-  wire [SH_W-1:0] chol_rs_k_row_s6 = {
-    {(SH_W - K_W) {chol_k_q[chol_rs_row_s6][K_W-1]}}, chol_k_q[chol_rs_row_s6]
+  wire [SLV_IRC_SH_W-1:0] chol_rs_k_row_s6 = {
+    {(SLV_IRC_SH_W - SLV_IRC_K_W) {chol_k_q[chol_rs_row_s6][SLV_IRC_K_W-1]}},
+    chol_k_q[chol_rs_row_s6]
   };
   wire [WIDE_W-1:0] chol_rs_vdiag_s6 = shift_round_right(
-      {{(WIDE_W - Y_W) {1'b0}}, chol_y_q[chol_rs_row_s6]}, chol_rs_k_row_s6 + chol_t_q + VDIAG_BASE
+      {{(WIDE_W - SLV_IRC_Y_W) {1'b0}}, chol_y_q[chol_rs_row_s6]}, chol_rs_k_row_s6 + chol_t_q
   );
 
   always @(posedge clk) begin
@@ -322,67 +293,76 @@ module slv_irc_chol (
   end
 
   // complex unit operands, with the rounded window of a scale
-  reg [ACC_W-1:0] chol_re_q[0:SLV_MAT_LOWER-1];
-  reg [ACC_W-1:0] chol_im_q[0:SLV_MAT_LOWER-1];
-  reg [  L_W-1:0] chol_lr_q[0:SLV_MAT_LOWER-1];
-  reg [  L_W-1:0] chol_li_q[0:SLV_MAT_LOWER-1];
-  reg [  V_W-1:0] chol_vr_q[0:SLV_MAT_LOWER-1];
-  reg [  V_W-1:0] chol_vi_q[0:SLV_MAT_LOWER-1];
+  reg [SLV_IRC_ACC_W-1:0] chol_re_q[0:SLV_MAT_LOWER-1];
+  reg [SLV_IRC_ACC_W-1:0] chol_im_q[0:SLV_MAT_LOWER-1];
+  reg [L_W-1:0] chol_lr_q[0:SLV_MAT_LOWER-1];
+  reg [L_W-1:0] chol_li_q[0:SLV_MAT_LOWER-1];
+  reg [V_W-1:0] chol_vr_q[0:SLV_MAT_LOWER-1];
+  reg [V_W-1:0] chol_vi_q[0:SLV_MAT_LOWER-1];
 
   // read ports over eight entries, the two past the matrix read as zero
   localparam READ_ENTRIES = 8;
 
-  wire [READ_ENTRIES*ACC_W-1:0] chol_re_flat;
-  wire [READ_ENTRIES*ACC_W-1:0] chol_im_flat;
-  wire [  READ_ENTRIES*L_W-1:0] chol_lr_flat;
-  wire [  READ_ENTRIES*L_W-1:0] chol_li_flat;
-  wire [  READ_ENTRIES*V_W-1:0] chol_vr_flat;
-  wire [  READ_ENTRIES*V_W-1:0] chol_vi_flat;
+  wire [READ_ENTRIES*SLV_IRC_ACC_W-1:0] chol_re_flat;
+  wire [READ_ENTRIES*SLV_IRC_ACC_W-1:0] chol_im_flat;
+  wire [READ_ENTRIES*L_W-1:0] chol_lr_flat;
+  wire [READ_ENTRIES*L_W-1:0] chol_li_flat;
+  wire [READ_ENTRIES*V_W-1:0] chol_vr_flat;
+  wire [READ_ENTRIES*V_W-1:0] chol_vi_flat;
 
   genvar read_idx;
   generate
     for (read_idx = 0; read_idx < READ_ENTRIES; read_idx = read_idx + 1) begin : g_read
       if (read_idx < SLV_MAT_LOWER) begin : g_entry
-        assign chol_re_flat[read_idx*ACC_W+:ACC_W] = chol_re_q[read_idx];
-        assign chol_im_flat[read_idx*ACC_W+:ACC_W] = chol_im_q[read_idx];
-        assign chol_lr_flat[read_idx*L_W+:L_W]     = chol_lr_q[read_idx];
-        assign chol_li_flat[read_idx*L_W+:L_W]     = chol_li_q[read_idx];
-        assign chol_vr_flat[read_idx*V_W+:V_W]     = chol_vr_q[read_idx];
-        assign chol_vi_flat[read_idx*V_W+:V_W]     = chol_vi_q[read_idx];
+        assign chol_re_flat[read_idx*SLV_IRC_ACC_W+:SLV_IRC_ACC_W] = chol_re_q[read_idx];
+        assign chol_im_flat[read_idx*SLV_IRC_ACC_W+:SLV_IRC_ACC_W] = chol_im_q[read_idx];
+        assign chol_lr_flat[read_idx*L_W+:L_W]                     = chol_lr_q[read_idx];
+        assign chol_li_flat[read_idx*L_W+:L_W]                     = chol_li_q[read_idx];
+        assign chol_vr_flat[read_idx*V_W+:V_W]                     = chol_vr_q[read_idx];
+        assign chol_vi_flat[read_idx*V_W+:V_W]                     = chol_vi_q[read_idx];
       end else begin : g_pad
-        assign chol_re_flat[read_idx*ACC_W+:ACC_W] = {ACC_W{1'b0}};
-        assign chol_im_flat[read_idx*ACC_W+:ACC_W] = {ACC_W{1'b0}};
-        assign chol_lr_flat[read_idx*L_W+:L_W]     = {L_W{1'b0}};
-        assign chol_li_flat[read_idx*L_W+:L_W]     = {L_W{1'b0}};
-        assign chol_vr_flat[read_idx*V_W+:V_W]     = {V_W{1'b0}};
-        assign chol_vi_flat[read_idx*V_W+:V_W]     = {V_W{1'b0}};
+        assign chol_re_flat[read_idx*SLV_IRC_ACC_W+:SLV_IRC_ACC_W] = {SLV_IRC_ACC_W{1'b0}};
+        assign chol_im_flat[read_idx*SLV_IRC_ACC_W+:SLV_IRC_ACC_W] = {SLV_IRC_ACC_W{1'b0}};
+        assign chol_lr_flat[read_idx*L_W+:L_W]                     = {L_W{1'b0}};
+        assign chol_li_flat[read_idx*L_W+:L_W]                     = {L_W{1'b0}};
+        assign chol_vr_flat[read_idx*V_W+:V_W]                     = {V_W{1'b0}};
+        assign chol_vi_flat[read_idx*V_W+:V_W]                     = {V_W{1'b0}};
       end
     end
   endgenerate
 
-  wire [ACC_W-1:0] chol_cu_re_a_s0 = chol_re_flat[sched_cu_a*ACC_W+:ACC_W];
-  wire [ACC_W-1:0] chol_cu_im_a_s0 = chol_im_flat[sched_cu_a*ACC_W+:ACC_W];
+  wire [SLV_IRC_ACC_W-1:0] chol_cu_re_a_s0 = chol_re_flat[sched_cu_a*SLV_IRC_ACC_W+:SLV_IRC_ACC_W];
+  wire [SLV_IRC_ACC_W-1:0] chol_cu_im_a_s0 = chol_im_flat[sched_cu_a*SLV_IRC_ACC_W+:SLV_IRC_ACC_W];
   wire [L_W-1:0] chol_cu_lr_a_s0 = chol_lr_flat[sched_cu_a*L_W+:L_W];
   wire [L_W-1:0] chol_cu_li_a_s0 = chol_li_flat[sched_cu_a*L_W+:L_W];
   wire [L_W-1:0] chol_cu_lr_b_s0 = chol_lr_flat[sched_cu_b[2:0]*L_W+:L_W];
   wire [L_W-1:0] chol_cu_li_b_s0 = chol_li_flat[sched_cu_b[2:0]*L_W+:L_W];
-  wire [2:0] chol_cu_vb_s0 = sched_cu_b[2:0] - SLV_MAT_DIAG;
-  wire [V_W-1:0] chol_cu_vr_b_s0 = chol_vr_flat[chol_cu_vb_s0*V_W+:V_W];
-  wire [V_W-1:0] chol_cu_vi_b_s0 = chol_vi_flat[chol_cu_vb_s0*V_W+:V_W];
+  // b of 4 to 9 names lower entry b - 4 of v, which fits three bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3:0] chol_cu_vb_s0 = sched_cu_b - SLV_MAT_DIAG;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [V_W-1:0] chol_cu_vr_b_s0 = chol_vr_flat[chol_cu_vb_s0[2:0]*V_W+:V_W];
+  wire [V_W-1:0] chol_cu_vi_b_s0 = chol_vi_flat[chol_cu_vb_s0[2:0]*V_W+:V_W];
 
   wire chol_cu_valid_s0 = chol_run && sched_cu_valid;
   wire chol_cu_scale_s0 = sched_cu_kind[1];
   wire chol_cu_vscale_s0 = (sched_cu_kind == KIND_VSCALE);
-  wire [SH_W-1:0] chol_cu_k_s0 = {
-    {(SH_W - K_W) {chol_k_q[sched_cu_row][K_W-1]}}, chol_k_q[sched_cu_row]
+  wire [SLV_IRC_SH_W-1:0] chol_cu_k_s0 = {
+    {(SLV_IRC_SH_W - SLV_IRC_K_W) {chol_k_q[sched_cu_row][SLV_IRC_K_W-1]}}, chol_k_q[sched_cu_row]
   };
-  wire [K_W-1:0] chol_cu_win_base_s0 = chol_cu_vscale_s0 ? VWIN_BASE : LWIN_BASE;
-  wire [SH_W-1:0] chol_cu_win_sh_s0 = chol_cu_k_s0 + {{(SH_W - K_W) {1'b0}}, chol_cu_win_base_s0};
+  wire [SLV_IRC_K_W-1:0] chol_cu_win_base_s0 = chol_cu_vscale_s0 ? VWIN_BASE : LWIN_BASE;
+  wire [SLV_IRC_SH_W-1:0] chol_cu_win_sh_s0 = chol_cu_k_s0 + {{(SLV_IRC_SH_W - SLV_IRC_K_W) {1'b0}}, chol_cu_win_base_s0};
   wire [WIDE_W-1:0] chol_cu_win_re_s0 = shift_round_right(
-      {{(WIDE_W - ACC_W) {chol_cu_re_a_s0[ACC_W-1]}}, chol_cu_re_a_s0}, chol_cu_win_sh_s0
+      {
+        {(WIDE_W - SLV_IRC_ACC_W) {chol_cu_re_a_s0[SLV_IRC_ACC_W-1]}}, chol_cu_re_a_s0
+      },
+      chol_cu_win_sh_s0
   );
   wire [WIDE_W-1:0] chol_cu_win_im_s0 = shift_round_right(
-      {{(WIDE_W - ACC_W) {chol_cu_im_a_s0[ACC_W-1]}}, chol_cu_im_a_s0}, chol_cu_win_sh_s0
+      {
+        {(WIDE_W - SLV_IRC_ACC_W) {chol_cu_im_a_s0[SLV_IRC_ACC_W-1]}}, chol_cu_im_a_s0
+      },
+      chol_cu_win_sh_s0
   );
   // the window fits A_W bits after saturation
   /* verilator lint_off UNUSEDSIGNAL */
@@ -426,7 +406,7 @@ module slv_irc_chol (
         end
       end
       default: begin
-        chol_cu_br_s0 = {{(B_W - Y_W) {1'b0}}, chol_y_q[sched_cu_row]};
+        chol_cu_br_s0 = {{(B_W - SLV_IRC_Y_W) {1'b0}}, chol_y_q[sched_cu_row]};
         chol_cu_bi_s0 = {B_W{1'b0}};
       end
     endcase
@@ -490,17 +470,20 @@ module slv_irc_chol (
   end
 
   // accumulate, or round and saturate a scaled entry
-  wire [ACC_W-1:0] chol_cu_rr_acc_s2 = chol_cu_rr_s2[ACC_W-1:0];
-  wire [ACC_W-1:0] chol_cu_ii_acc_s2 = chol_cu_ii_s2[ACC_W-1:0];
-  wire [ACC_W-1:0] chol_cu_ri_acc_s2 = chol_cu_ri_s2[ACC_W-1:0];
-  wire [ACC_W-1:0] chol_cu_ir_acc_s2 = chol_cu_ir_s2[ACC_W-1:0];
+  wire [SLV_IRC_ACC_W-1:0] chol_cu_rr_acc_s2 = chol_cu_rr_s2[SLV_IRC_ACC_W-1:0];
+  wire [SLV_IRC_ACC_W-1:0] chol_cu_ii_acc_s2 = chol_cu_ii_s2[SLV_IRC_ACC_W-1:0];
+  wire [SLV_IRC_ACC_W-1:0] chol_cu_ri_acc_s2 = chol_cu_ri_s2[SLV_IRC_ACC_W-1:0];
+  wire [SLV_IRC_ACC_W-1:0] chol_cu_ir_acc_s2 = chol_cu_ir_s2[SLV_IRC_ACC_W-1:0];
   wire [2:0] chol_cu_pair_s2 = chol_cu_dst_s2[2:0];
-  wire [2:0] chol_cu_lower_s2 = chol_cu_dst_s2[2:0] - SLV_MAT_DIAG;
+  // dst of 4 to 9 names lower entry dst - 4, which fits three bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3:0] chol_cu_lower_s2 = chol_cu_dst_s2 - SLV_MAT_DIAG;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire chol_cu_diag_s2 = (chol_cu_dst_s2 < SLV_MAT_DIAG);
-  wire [ACC_W-1:0] chol_cu_base_re_s2 = chol_cu_zero_s2 ? {ACC_W{1'b0}}
-      : chol_re_flat[chol_cu_lower_s2*ACC_W+:ACC_W];
-  wire [ACC_W-1:0] chol_cu_base_im_s2 = chol_cu_zero_s2 ? {ACC_W{1'b0}}
-      : chol_im_flat[chol_cu_lower_s2*ACC_W+:ACC_W];
+  wire [SLV_IRC_ACC_W-1:0] chol_cu_base_re_s2 = chol_cu_zero_s2 ? {SLV_IRC_ACC_W{1'b0}}
+      : chol_re_flat[chol_cu_lower_s2[2:0]*SLV_IRC_ACC_W+:SLV_IRC_ACC_W];
+  wire [SLV_IRC_ACC_W-1:0] chol_cu_base_im_s2 = chol_cu_zero_s2 ? {SLV_IRC_ACC_W{1'b0}}
+      : chol_im_flat[chol_cu_lower_s2[2:0]*SLV_IRC_ACC_W+:SLV_IRC_ACC_W];
   // the scaled products keep the bits above the rounding shift that fit the entry
   /* verilator lint_off UNUSEDSIGNAL */
   wire [P_W-1:0] chol_cu_lout_re_s2 = $signed(
@@ -524,7 +507,7 @@ module slv_irc_chol (
   // a diagonal entry takes its update a cycle later, so the squares are summed first
   reg chol_cu_dvalid_s3;
   reg [1:0] chol_cu_ddst_s3;
-  reg [ACC_W-1:0] chol_cu_dterm_s3;
+  reg [SLV_IRC_ACC_W-1:0] chol_cu_dterm_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -545,9 +528,9 @@ module slv_irc_chol (
   always @(posedge clk) begin
     for (entry_idx = 0; entry_idx < SLV_MAT_DIAG; entry_idx = entry_idx + 1) begin
       if (chol_acc_place) begin
-        chol_diag_q[entry_idx] <= shift_floor(
+        chol_diag_q[entry_idx] <= slv_irc_shift_floor(
             {
-              {(ACC_W - SLV_COV_W) {chol_cov[entry_idx*SLV_COV_W+SLV_COV_W-1]}},
+              {(SLV_IRC_ACC_W - SLV_COV_W) {chol_cov[entry_idx*SLV_COV_W+SLV_COV_W-1]}},
               chol_cov[entry_idx*SLV_COV_W+:SLV_COV_W]
             },
             chol_place_q
@@ -560,22 +543,22 @@ module slv_irc_chol (
     end
     for (entry_idx = 0; entry_idx < SLV_MAT_LOWER; entry_idx = entry_idx + 1) begin
       if (chol_acc_place) begin
-        chol_re_q[entry_idx] <= shift_floor(
+        chol_re_q[entry_idx] <= slv_irc_shift_floor(
             {
-              {(ACC_W - SLV_COV_W) {chol_cov[(SLV_MAT_DIAG+2*entry_idx)*SLV_COV_W+SLV_COV_W-1]}},
+              {(SLV_IRC_ACC_W - SLV_COV_W) {chol_cov[(SLV_MAT_DIAG+2*entry_idx)*SLV_COV_W+SLV_COV_W-1]}},
               chol_cov[(SLV_MAT_DIAG+2*entry_idx)*SLV_COV_W+:SLV_COV_W]
             },
             chol_place_q
         );
-        chol_im_q[entry_idx] <= shift_floor(
+        chol_im_q[entry_idx] <= slv_irc_shift_floor(
             {
-              {(ACC_W - SLV_COV_W) {chol_cov[(SLV_MAT_DIAG+2*entry_idx+1)*SLV_COV_W+SLV_COV_W-1]}},
+              {(SLV_IRC_ACC_W - SLV_COV_W) {chol_cov[(SLV_MAT_DIAG+2*entry_idx+1)*SLV_COV_W+SLV_COV_W-1]}},
               chol_cov[(SLV_MAT_DIAG+2*entry_idx+1)*SLV_COV_W+:SLV_COV_W]
             },
             chol_place_q
         );
       end else if (chol_cu_valid_s2 && !chol_cu_kind_s2[1] && !chol_cu_diag_s2
-                   && chol_cu_lower_s2 == entry_idx[2:0]) begin
+                   && chol_cu_lower_s2[2:0] == entry_idx[2:0]) begin
         chol_re_q[entry_idx] <= chol_cu_base_re_s2 - chol_cu_rr_acc_s2 - chol_cu_ii_acc_s2;
         chol_im_q[entry_idx] <= chol_cu_base_im_s2 - chol_cu_ir_acc_s2 - chol_cu_ri_acc_s2;
       end

@@ -12,12 +12,13 @@ module slv_irc_rsqrt (
     rsqrt_y
 );
 
-  parameter ACC_W = 44;
-  parameter ACC_FRAC = 34;
-  parameter K_W = 6;
-  parameter Y_FRAC = 18;
+  // the shared parameter files are larger than this unit needs
+  /* verilator lint_off UNUSEDPARAM */
+  `include "slv_params.vh"
+  `include "slv_irc.vh"
+  /* verilator lint_on UNUSEDPARAM */
+  `include "slv_irc_arith.vh"
 
-  localparam Y_W = Y_FRAC + 1;
   localparam X_W = 19;
   localparam X_FRAC = 17;
   localparam SEED_INDEX_W = 9;
@@ -31,37 +32,22 @@ module slv_irc_rsqrt (
   localparam CORR_W = CORR_FRAC + 3;
   localparam CORR_SHIFT = PRODUCT_FRAC - CORR_FRAC;
   localparam YRAW_W = SEED_W + CORR_W;
-  localparam Y_SHIFT = SEED_FRAC + CORR_FRAC + 1 - Y_FRAC;
-  localparam SH_W = 8;
-  localparam LEAD_W = 6;
-  localparam [SH_W-1:0] X_BASE = ACC_FRAC - X_FRAC;
-  localparam [SH_W-1:0] LEAD_BASE = ACC_FRAC;
-  localparam [Y_W-1:0] Y_MAX = 1 << Y_FRAC;
+  localparam Y_SHIFT = SEED_FRAC + CORR_FRAC + 1 - SLV_IRC_Y_FRAC;
+  localparam [SLV_IRC_SH_W-1:0] X_BASE = SLV_IRC_ACC_FRAC - X_FRAC;
+  localparam [SLV_IRC_SH_W-1:0] LEAD_BASE = SLV_IRC_ACC_FRAC;
+  localparam [SLV_IRC_Y_W-1:0] Y_MAX = 1 << SLV_IRC_Y_FRAC;
 
   input wire clk;
   input wire rst_n;
   input wire rsqrt_in_valid;
   input wire [1:0] rsqrt_in_row;
-  input wire [ACC_W-1:0] rsqrt_in_pivot;
-  input wire [ACC_W-1:0] rsqrt_floor;
-  output wire [K_W-1:0] rsqrt_k;
+  input wire [SLV_IRC_ACC_W-1:0] rsqrt_in_pivot;
+  input wire [SLV_IRC_ACC_W-1:0] rsqrt_floor;
+  output wire [SLV_IRC_K_W-1:0] rsqrt_k;
   output wire rsqrt_floored;
   output wire rsqrt_valid;
   output wire [1:0] rsqrt_row;
-  output wire [Y_W-1:0] rsqrt_y;
-
-  // left for a nonnegative amount, right for a negative one
-  function [ACC_W-1:0] shift_floor;
-    input [ACC_W-1:0] value;
-    input [SH_W-1:0] amount;
-    begin
-      if (amount[SH_W-1]) begin
-        shift_floor = $signed(value) >>> (~amount + 1'b1);
-      end else begin
-        shift_floor = value << amount;
-      end
-    end
-  endfunction
+  output wire [SLV_IRC_Y_W-1:0] rsqrt_y;
 
   // pivot at or below the floor
   wire rsqrt_floored_s0 = ($signed(rsqrt_in_pivot) <= $signed(rsqrt_floor));
@@ -105,29 +91,21 @@ module slv_irc_rsqrt (
   end
 
   // floored pivot, leading one, k and the normalized x
-  wire    [ ACC_W-1:0] rsqrt_pick_s0 = rsqrt_floored_s0 ? rsqrt_floor : rsqrt_in_pivot;
-  reg     [LEAD_W-1:0] rsqrt_lead_s0;
-  integer              bit_idx;
-
-  always @(*) begin
-    rsqrt_lead_s0 = {LEAD_W{1'b0}};
-    for (bit_idx = 0; bit_idx < ACC_W; bit_idx = bit_idx + 1) begin
-      if (rsqrt_pick_s0[bit_idx]) begin
-        rsqrt_lead_s0 = bit_idx[LEAD_W-1:0];
-      end
-    end
-  end
+  wire [SLV_IRC_ACC_W-1:0] rsqrt_pick_s0 = rsqrt_floored_s0 ? rsqrt_floor : rsqrt_in_pivot;
+  wire [SLV_IRC_LEAD_W-1:0] rsqrt_lead_s0 = slv_irc_lead(rsqrt_pick_s0);
 
   // k is the halved distance of the leading one from the unit bit, rounded down
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [SH_W-1:0] rsqrt_lead_rel_s0 = {{(SH_W - LEAD_W) {1'b0}}, rsqrt_lead_s0} - LEAD_BASE;
+  wire [SLV_IRC_SH_W-1:0] rsqrt_lead_rel_s0 = {{(SLV_IRC_SH_W - SLV_IRC_LEAD_W) {1'b0}}, rsqrt_lead_s0} - LEAD_BASE;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [K_W-1:0] rsqrt_k_s0 = rsqrt_lead_rel_s0[K_W:1];
-  wire [SH_W-1:0] rsqrt_k_twice_s0 = {{(SH_W - K_W - 1) {rsqrt_k_s0[K_W-1]}}, rsqrt_k_s0, 1'b0};
+  wire [SLV_IRC_K_W-1:0] rsqrt_k_s0 = rsqrt_lead_rel_s0[SLV_IRC_K_W:1];
+  wire [SLV_IRC_SH_W-1:0] rsqrt_k_twice_s0 = {
+    {(SLV_IRC_SH_W - SLV_IRC_K_W - 1) {rsqrt_k_s0[SLV_IRC_K_W-1]}}, rsqrt_k_s0, 1'b0
+  };
   // x keeps the leading one and the bits below it that the seed and the product use
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ACC_W-1:0] rsqrt_x_full_s0 = shift_floor(
-      rsqrt_pick_s0, {SH_W{1'b0}} - X_BASE - rsqrt_k_twice_s0
+  wire [SLV_IRC_ACC_W-1:0] rsqrt_x_full_s0 = slv_irc_shift_floor(
+      rsqrt_pick_s0, {SLV_IRC_SH_W{1'b0}} - X_BASE - rsqrt_k_twice_s0
   );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -182,11 +160,11 @@ module slv_irc_rsqrt (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [YRAW_W-1:0] rsqrt_yround_s5 = $signed(rsqrt_yraw_s5 + (1 << (Y_SHIFT - 1))) >>> Y_SHIFT;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [Y_W-1:0] rsqrt_y_s5 = ($signed(
+  wire [SLV_IRC_Y_W-1:0] rsqrt_y_s5 = ($signed(
       rsqrt_yround_s5
   ) > $signed(
-      {{(YRAW_W - Y_W) {1'b0}}, Y_MAX}
-  )) ? Y_MAX : rsqrt_yround_s5[Y_W-1:0];
+      {{(YRAW_W - SLV_IRC_Y_W) {1'b0}}, Y_MAX}
+  )) ? Y_MAX : rsqrt_yround_s5[SLV_IRC_Y_W-1:0];
 
 
   assign rsqrt_k = rsqrt_k_s0;

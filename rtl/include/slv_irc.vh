@@ -9,6 +9,16 @@ localparam SLV_COV_FLAT_W = SLV_MAT_VALUES * SLV_COV_W;
 localparam SLV_COV_BEAT_VALUES = SLV_MAT_VALUES / SLV_COV_BEATS;
 localparam SLV_WM_FLAT_W = SLV_MAT_VALUES * SLV_WM_W;
 
+// words of the factorization and of its reciprocal square root: accumulators, the mantissa y,
+// the shift k and the signed shift and leading-one fields
+localparam SLV_IRC_ACC_W = 44;
+localparam SLV_IRC_ACC_FRAC = 34;
+localparam SLV_IRC_Y_FRAC = 18;
+localparam SLV_IRC_Y_W = SLV_IRC_Y_FRAC + 1;
+localparam SLV_IRC_K_W = 6;
+localparam SLV_IRC_SH_W = 8;
+localparam SLV_IRC_LEAD_W = 6;
+
 // whitening store entry; the valid bit is held in flops apart from it
 localparam SLV_WS_WM_LSB = 0;
 localparam SLV_WS_EXP_LSB = SLV_WS_WM_LSB + SLV_WM_FLAT_W;
