@@ -8,7 +8,11 @@ checkers/slv_flow_chk.sv
 checkers/slv_host_chk.sv
 checkers/slv_ingest_chk.sv
 checkers/slv_irc_chk.sv
+checkers/slv_irc_chol_chk.sv
+checkers/slv_irc_rsqrt_chk.sv
 checkers/slv_irc_store_chk.sv
+checkers/slv_irc_wcol_chk.sv
+checkers/slv_irc_whiten_chk.sv
 checkers/slv_kbest_chk.sv
 checkers/slv_lane_chk.sv
 checkers/slv_lane_quality_chk.sv

@@ -1207,6 +1207,9 @@ def test_frame_model_framing_cases():
         case.check_model(model_of([(beat, 0, 0) for beat in case.beats]))
 
 
+IRC_CHECKERS = ("slv_irc_chk", "slv_irc_chol_chk", "slv_irc_rsqrt_chk", "slv_irc_wcol_chk")
+
+
 def irc_sources():
     return [path for path in slv_runner.read_filelist("slv_top.f")
             if path.name.startswith("slv_irc") and path.name not in ("slv_irc_store.v", "slv_irc_whiten.v")]
@@ -1222,6 +1225,6 @@ EXPECTED_FAILURES = {}
     pytest.param(name, marks=pytest.mark.xfail(strict=True, reason=EXPECTED_FAILURES[name]))
     if name in EXPECTED_FAILURES else name for name in COCOTB_TESTS])
 def test_irc(testcase):
-    rtl = slv_runner.RTL
+    checkers = slv_runner.RTL / "checkers"
     slv_runner.run(f"irc_{testcase}", "slv_irc", "test_irc", Path(__file__).parent, irc_sources(), SEED_IRC_BUILD,
-                   extra_sources=[rtl / "checkers" / "slv_irc_chk.sv"], testcase=testcase)
+                   extra_sources=[checkers / f"{name}.sv" for name in IRC_CHECKERS], testcase=testcase)

@@ -106,5 +106,6 @@ EXPECTED_FAILURES = {}
 def test_irc_chol(testcase):
     front = slv_runner.RTL / "front"
     sources = [front / name for name in ("slv_irc_chol.v", "slv_irc_rsqrt.v", "slv_irc_sched.v", "slv_irc_seed.v")]
+    checkers = [slv_runner.RTL / "checkers" / name for name in ("slv_irc_chol_chk.sv", "slv_irc_rsqrt_chk.sv")]
     slv_runner.run(f"irc_chol_{testcase}", "slv_irc_chol", "test_irc_chol", Path(__file__).parent, sources,
-                   SEED_CHOL_BUILD, testcase=testcase)
+                   SEED_CHOL_BUILD, extra_sources=checkers, testcase=testcase)

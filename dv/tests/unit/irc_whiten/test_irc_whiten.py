@@ -103,4 +103,5 @@ async def whiten_extremes(dut):
 def test_irc_whiten():
     rtl = slv_runner.RTL
     slv_runner.run("irc_whiten", "slv_irc_whiten", "test_irc_whiten", Path(__file__).parent,
-                   [rtl / "front" / "slv_irc_whiten.v"], SEED_WHITEN_BUILD)
+                   [rtl / "front" / "slv_irc_whiten.v"], SEED_WHITEN_BUILD,
+                   extra_sources=[rtl / "checkers" / "slv_irc_whiten_chk.sv"])
