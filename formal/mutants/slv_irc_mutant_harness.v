@@ -23,9 +23,6 @@ module slv_irc_chol_harness (
   `include "slv_irc.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam K_W = 6;
-  localparam ACC_W = 44;
-
   input wire clk;
   input wire rst_n;
   input wire chol_start;
@@ -38,8 +35,8 @@ module slv_irc_chol_harness (
   output wire [SLV_WM_FLAT_W-1:0] chol_wm;
   output wire [SLV_WEXP_W-1:0] chol_wexp;
   output wire chol_floor;
-  output wire [K_W+1:0] seen_k;
-  output wire [ACC_W:0] seen_pivot;
+  output wire [SLV_IRC_K_W+1:0] seen_k;
+  output wire [SLV_IRC_ACC_W:0] seen_pivot;
 
   wire start_rst_n;
 
@@ -68,10 +65,10 @@ module slv_irc_chol_harness (
   // in every cycle
   wire probe_k_write;
   wire probe_floor;
-  wire [K_W-1:0] probe_k;
-  wire [ACC_W-1:0] probe_pivot;
+  wire [SLV_IRC_K_W-1:0] probe_k;
+  wire [SLV_IRC_ACC_W-1:0] probe_pivot;
 
-  assign seen_k = {probe_floor, probe_k_write ? {1'b1, probe_k} : {(K_W + 1) {1'b0}}};
-  assign seen_pivot = probe_k_write ? {1'b1, probe_pivot} : {(ACC_W + 1) {1'b0}};
+  assign seen_k = {probe_floor, probe_k_write ? {1'b1, probe_k} : {(SLV_IRC_K_W + 1) {1'b0}}};
+  assign seen_pivot = probe_k_write ? {1'b1, probe_pivot} : {(SLV_IRC_ACC_W + 1) {1'b0}};
 
 endmodule
