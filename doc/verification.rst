@@ -1067,6 +1067,43 @@ most of its time. On 8 jobs the six rows add about 30 s of wall time to
 ``make mutants`` if they fill free cores, and up to 111 s if row 55 starts
 last. Neither figure was measured in a whole run of ``make mutants``.
 
+The drain of a dropped PRB and the shared include of the factorization moved
+the lines of rows 48, 49 and 54. Each row names its new line with unchanged
+text, ``slv_irc_chol.v:514``, ``slv_irc.v:265`` and ``slv_irc.v:296``, and
+no row lost its line. The six planted variants of row 48 name their new lines
+as well. Their line numbers had already stopped matching their text when the
+wider scale window of the factorization was merged, which was found by
+reading the files. The proof was not run on that version. The harness
+``slv_irc_mutant_harness.v`` now takes the widths of the k and pivot probes
+from ``slv_irc.vh``.
+
+``prove_equivalent.py 48`` with two jobs then proved row 48 in 21 s with three
+partitions, and every planted variant failed as listed: ``diagonal_not_placed``
+and ``flag_held`` with a difference found in 7 s and 17 s, and the other four
+stopped by their checks in 1 s each. ``run_mutants.py --only 48,49,54`` on two
+jobs took 37 s.
+
+.. list-table:: Run of rows 48, 49 and 54 after the lines moved
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Result
+     - Time (s)
+   * - 48
+     - ``slv_irc_chol.v:514``
+     - proved equivalent, with its planted variants
+     - 37
+   * - 49
+     - ``slv_irc.v:265``
+     - killed by ``misplaced_covariance``, through ``a_good_started`` of
+       ``slv_irc_chk.sv``
+     - 17
+   * - 54
+     - ``slv_irc.v:296``
+     - killed by ``plain_packets_pass``, through ``a_clear_range``
+     - 12
+
 Formal proofs
 -------------
 
