@@ -448,8 +448,16 @@ module slv_irc (
     end
   end
 
-  // beat ring of one prb, cell (slot, layer) of 32 bits
-  wire [PRB_BEATS*SLV_AXIS_W-1:0] irc_ring;
+  // Beat ring of one prb, cell (slot, layer) of 32 bits, read over sixteen slots. Slots 12 to 15
+  // read as zero, because the column issue reaches tile 3 once all twelve columns are issued. A
+  // twelve-slot port with a guard for that read synthesized to more cells.
+  localparam RING_SLOTS = 1 << BEAT_W;
+
+  wire [RING_SLOTS*SLV_AXIS_W-1:0] irc_ring;
+
+  assign irc_ring[RING_SLOTS*SLV_AXIS_W-1:PRB_BEATS*SLV_AXIS_W] = {
+    ((RING_SLOTS - PRB_BEATS) * SLV_AXIS_W) {1'b0}
+  };
 
   genvar slot_idx;
   genvar layer_idx;
@@ -479,20 +487,16 @@ module slv_irc (
     end
   endgenerate
 
-  // column of a tile for the column unit, element r = antenna r. Once the twelve columns are
-  // issued the tile index is 3, which reads zero and is not issued.
+  // column of a tile for the column unit, element r = antenna r
   wire [1:0] irc_issue_tile = irc_issue_q[BEAT_W-1:ROW_W];
   wire [ROW_W-1:0] irc_issue_layer = irc_issue_q[ROW_W-1:0];
   reg [COL_W-1:0] irc_issue_col;
   integer row_idx;
 
   always @(*) begin
-    irc_issue_col = {COL_W{1'b0}};
-    if (irc_issue_tile < SLV_TILES_PER_PRB) begin
-      for (row_idx = 0; row_idx < SLV_NUM_ANT; row_idx = row_idx + 1) begin
-        irc_issue_col[row_idx*CELL_W+:CELL_W] =
-            irc_ring[{irc_issue_tile, row_idx[ROW_W-1:0]}*SLV_AXIS_W+irc_issue_layer*CELL_W+:CELL_W];
-      end
+    for (row_idx = 0; row_idx < SLV_NUM_ANT; row_idx = row_idx + 1) begin
+      irc_issue_col[row_idx*CELL_W+:CELL_W] =
+          irc_ring[{irc_issue_tile, row_idx[ROW_W-1:0]}*SLV_AXIS_W+irc_issue_layer*CELL_W+:CELL_W];
     end
   end
 
