@@ -1069,7 +1069,7 @@ last. Neither figure was measured in a whole run of ``make mutants``.
 
 The drain of a dropped PRB and the shared include of the factorization moved
 the lines of rows 48, 49 and 54. Each row names its new line with unchanged
-text, ``slv_irc_chol.v:514``, ``slv_irc.v:265`` and ``slv_irc.v:296``, and
+text, ``slv_irc_chol.v:515``, ``slv_irc.v:265`` and ``slv_irc.v:296``, and
 no row lost its line. The six planted variants of row 48 name their new lines
 as well. Their line numbers had already stopped matching their text when the
 wider scale window of the factorization was merged, which was found by
@@ -1091,7 +1091,7 @@ jobs took 37 s.
      - Result
      - Time (s)
    * - 48
-     - ``slv_irc_chol.v:514``
+     - ``slv_irc_chol.v:515``
      - proved equivalent, with its planted variants
      - 37
    * - 49

@@ -351,7 +351,8 @@ module slv_irc_chol (
     {(SLV_IRC_SH_W - SLV_IRC_K_W) {chol_k_q[sched_cu_row][SLV_IRC_K_W-1]}}, chol_k_q[sched_cu_row]
   };
   wire [SLV_IRC_K_W-1:0] chol_cu_win_base_s0 = chol_cu_vscale_s0 ? VWIN_BASE : LWIN_BASE;
-  wire [SLV_IRC_SH_W-1:0] chol_cu_win_sh_s0 = chol_cu_k_s0 + {{(SLV_IRC_SH_W - SLV_IRC_K_W) {1'b0}}, chol_cu_win_base_s0};
+  wire [SLV_IRC_SH_W-1:0] chol_cu_win_sh_s0 =
+      chol_cu_k_s0 + {{(SLV_IRC_SH_W - SLV_IRC_K_W) {1'b0}}, chol_cu_win_base_s0};
   wire [WIDE_W-1:0] chol_cu_win_re_s0 = shift_round_right(
       {
         {(WIDE_W - SLV_IRC_ACC_W) {chol_cu_re_a_s0[SLV_IRC_ACC_W-1]}}, chol_cu_re_a_s0

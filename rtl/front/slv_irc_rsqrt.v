@@ -96,7 +96,8 @@ module slv_irc_rsqrt (
 
   // k is the halved distance of the leading one from the unit bit, rounded down
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [SLV_IRC_SH_W-1:0] rsqrt_lead_rel_s0 = {{(SLV_IRC_SH_W - SLV_IRC_LEAD_W) {1'b0}}, rsqrt_lead_s0} - LEAD_BASE;
+  wire [SLV_IRC_SH_W-1:0] rsqrt_lead_rel_s0 =
+      {{(SLV_IRC_SH_W - SLV_IRC_LEAD_W) {1'b0}}, rsqrt_lead_s0} - LEAD_BASE;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [SLV_IRC_K_W-1:0] rsqrt_k_s0 = rsqrt_lead_rel_s0[SLV_IRC_K_W:1];
   wire [SLV_IRC_SH_W-1:0] rsqrt_k_twice_s0 = {
