@@ -1077,11 +1077,11 @@ reading the files. The proof was not run on that version. The harness
 ``slv_irc_mutant_harness.v`` now takes the widths of the k and pivot probes
 from ``slv_irc.vh``.
 
-``prove_equivalent.py 48`` with two jobs then proved row 48 in 21 s with three
+``prove_equivalent.py 48`` with two jobs then proved row 48 in 17 s with three
 partitions, and every planted variant failed as listed: ``diagonal_not_placed``
-and ``flag_held`` with a difference found in 7 s and 17 s, and the other four
+and ``flag_held`` with a difference found in 5 s and 15 s, and the other four
 stopped by their checks in 1 s each. ``run_mutants.py --only 48,49,54`` on two
-jobs took 37 s.
+jobs took 44 s.
 
 .. list-table:: Run of rows 48, 49 and 54 after the lines moved
    :header-rows: 1
@@ -1093,16 +1093,16 @@ jobs took 37 s.
    * - 48
      - ``slv_irc_chol.v:515``
      - proved equivalent, with its planted variants
-     - 37
+     - 44
    * - 49
      - ``slv_irc.v:265``
      - killed by ``misplaced_covariance``, through ``a_good_started`` of
        ``slv_irc_chk.sv``
-     - 17
+     - 16
    * - 54
      - ``slv_irc.v:296``
      - killed by ``plain_packets_pass``, through ``a_clear_range``
-     - 12
+     - 16
 
 Formal proofs
 -------------
