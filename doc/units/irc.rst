@@ -791,8 +791,11 @@ Checkers
 ~~~~~~~~
 
 Each sub-unit has a checker of its own in ``rtl/checkers/``, bound to it by
-the file's bind line. The unit tests bind the checkers of the modules they
-build, and ``rtl/slv_sim.f`` binds all of them in the top-level runs.
+the file's bind line. The tests in ``dv/tests/unit/irc`` and
+``dv/tests/unit/irc_whiten`` bind the checkers of the modules they build, and
+``rtl/slv_sim.f`` binds all of them in the top-level runs. The channel store's
+unit test binds only ``slv_irc_chk.sv``, and the ingest's unit test, which
+builds ``slv_irc_whiten``, binds none of them.
 
 .. list-table::
    :header-rows: 1
