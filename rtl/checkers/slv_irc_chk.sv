@@ -27,7 +27,6 @@ module slv_irc_chk (
     irc_emit_done,
     irc_close,
     irc_close_bad,
-    irc_acc_cov,
     irc_acc_tile,
     irc_plain_beat,
     irc_beats_q,
@@ -83,7 +82,6 @@ module slv_irc_chk (
   input wire irc_emit_done;
   input wire irc_close;
   input wire irc_close_bad;
-  input wire irc_acc_cov;
   input wire irc_acc_tile;
   input wire irc_plain_beat;
   input wire [BEAT_W-1:0] irc_beats_q;
