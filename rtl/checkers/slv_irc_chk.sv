@@ -27,7 +27,6 @@ module slv_irc_chk (
     irc_emit_done,
     irc_close,
     irc_close_bad,
-    irc_acc_cov,
     irc_acc_tile,
     irc_plain_beat,
     irc_beats_q,
@@ -35,6 +34,9 @@ module slv_irc_chk (
     irc_eng_start,
     irc_eng_busy,
     irc_eng_pend_q,
+    irc_eng_q,
+    irc_taken_q,
+    irc_cov_q,
     irc_issue_fire,
     irc_wcol_valid,
     irc_entry_q,
@@ -80,7 +82,6 @@ module slv_irc_chk (
   input wire irc_emit_done;
   input wire irc_close;
   input wire irc_close_bad;
-  input wire irc_acc_cov;
   input wire irc_acc_tile;
   input wire irc_plain_beat;
   input wire [BEAT_W-1:0] irc_beats_q;
@@ -88,6 +89,9 @@ module slv_irc_chk (
   input wire irc_eng_start;
   input wire irc_eng_busy;
   input wire irc_eng_pend_q;
+  input wire irc_eng_q;
+  input wire irc_taken_q;
+  input wire [SLV_COV_FLAT_W-1:0] irc_cov_q;
   input wire irc_issue_fire;
   input wire irc_wcol_valid;
   input wire [SLV_WS_ENTRY_W-1:0] irc_entry_q;
@@ -206,9 +210,23 @@ module slv_irc_chk (
   assert property (@(posedge clk) disable iff (!chk_released)
       irc_eng_start |-> !irc_eng_busy && !irc_eng_pend_q);
 
-  // the covariance stays put until the factorization has placed it
+  // The factorization places the covariance in the cycle after its start, which its own checker
+  // states, so the register must not change at the end of the start cycle. A beat taken in the
+  // next cycle lands after the read.
   a_cov_stable :
-  assert property (@(posedge clk) disable iff (!chk_released) irc_eng_start |=> !irc_acc_cov);
+  assert property (@(posedge clk) disable iff (!chk_released) irc_eng_start |=> $stable(irc_cov_q));
+
+  // a good prb has started the factorization, and its result stays reserved until it is taken
+  a_good_started :
+  assert property (@(posedge clk) disable iff (!chk_released) irc_close && !irc_close_bad |-> irc_eng_q);
+
+  a_result_reserved :
+  assert property (@(posedge clk) disable iff (!chk_released)
+      irc_drain_q && !irc_rec_bad_q && !irc_taken_q |-> irc_eng_pend_q);
+
+  // a dropped prb leaves without waiting for the factorization
+  a_drop_offered :
+  assert property (@(posedge clk) disable iff (!chk_released) irc_drain_q && irc_rec_bad_q |-> irc_out_valid);
 
   // w stays put while the column unit uses it
   a_w_stable :
