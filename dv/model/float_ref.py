@@ -189,13 +189,15 @@ def sorted_qr(h):
     return q, r, perm
 
 
-def kbest(h, y, nvar, mod, k=64):
+def kbest(h, y, nvar, mod, k=64, penalties=None):
     """Real-valued K-best search with max-log LLRs from every leaf it expands.
 
     The last level's K parents are expanded in full and all their children form
     the candidate list. A bit with no counter-hypothesis in the list takes the
-    best distance plus MISSING_DISTANCE. Returns LLRs (vectors, layers, q) and
-    the best path's symbol indices (vectors, layers).
+    best distance plus MISSING_DISTANCE. Penalties, where given, are added to a
+    child's metric per real column and PAM value (vectors, real columns, values).
+    Returns LLRs (vectors, layers, q) and the best path's symbol indices
+    (vectors, layers).
     """
     h = np.asarray(h, dtype=np.complex128)
     y = np.asarray(y, dtype=np.complex128)
@@ -207,6 +209,10 @@ def kbest(h, y, nvar, mod, k=64):
     values, patterns = pam_table(mod)
     width = values.size
     nvar = np.broadcast_to(np.asarray(nvar, dtype=np.float64), (count,))
+    if penalties is None:
+        level_penalties = np.zeros((count, levels, width))
+    else:
+        level_penalties = np.take_along_axis(np.asarray(penalties, dtype=np.float64), perm[:, :, None], axis=1)
 
     # tree search from the last row up
     paths = np.zeros((count, 1, 0), dtype=np.int64)
@@ -215,7 +221,7 @@ def kbest(h, y, nvar, mod, k=64):
         decided = values[paths[:, :, ::-1]]
         known = np.einsum("nj,npj->np", r[:, level, level + 1:], decided)
         residual = z[:, level, None, None] - known[:, :, None] - r[:, level, level, None, None] * values[None, None, :]
-        child_ped = (ped[:, :, None] + residual ** 2).reshape(count, -1)
+        child_ped = (ped[:, :, None] + residual ** 2 + level_penalties[:, level, None, :]).reshape(count, -1)
         child_paths = np.concatenate(
             [np.repeat(paths, width, axis=1), np.tile(np.arange(width), paths.shape[1])[None, :, None].repeat(count, 0)],
             axis=2,

@@ -223,60 +223,11 @@ def kbest_prior(h, y, nvar, mod, prior=None, k=64):
     and extrinsic LLRs (vectors, layers, q) and the best path's symbol indices.
     """
     h = np.asarray(h, dtype=np.complex128)
-    y = np.asarray(y, dtype=np.complex128)
     count, _, layers = h.shape
-    q = ref.bits_per_symbol(mod)
-    prior = _prior_array(prior, (count, layers, q))
-    hr, yr = ref.real_model(h, y, mod)
-    rotation, r, perm = ref.sorted_qr(hr)
-    z = np.einsum("nrc,nr->nc", rotation, yr)
-    levels = 2 * layers
-    values, patterns = ref.pam_table(mod)
-    width = values.size
+    prior = _prior_array(prior, (count, layers, ref.bits_per_symbol(mod)))
     nvar = np.broadcast_to(np.asarray(nvar, dtype=np.float64), (count,))
-    column_penalties = _column_penalties(prior, mod)
-    level_penalties = np.take_along_axis(column_penalties, perm[:, :, None], axis=1)
-
-    # tree search from the last row up
-    paths = np.zeros((count, 1, 0), dtype=np.int64)
-    metric = np.zeros((count, 1))
-    for level in range(levels - 1, -1, -1):
-        decided = values[paths[:, :, ::-1]]
-        known = np.einsum("nj,npj->np", r[:, level, level + 1:], decided)
-        residual = z[:, level, None, None] - known[:, :, None] - r[:, level, level, None, None] * values[None, None, :]
-        penalty = nvar[:, None, None] * level_penalties[:, level, None, :]
-        child_metric = (metric[:, :, None] + residual ** 2 + penalty).reshape(count, -1)
-        child_paths = np.concatenate(
-            [np.repeat(paths, width, axis=1), np.tile(np.arange(width), paths.shape[1])[None, :, None].repeat(count, 0)],
-            axis=2,
-        )
-        keep = np.argsort(child_metric, axis=1, kind="stable")
-        if level > 0:
-            keep = keep[:, :k]
-        metric = np.take_along_axis(child_metric, keep, axis=1)
-        paths = np.take_along_axis(child_paths, keep[:, :, None], axis=1)
-
-    # paths hold PAM indices for rows levels-1..0, put them by original real column
-    by_row = np.empty_like(paths)
-    by_row[:, :, np.arange(levels - 1, -1, -1)] = paths
-    original = np.empty_like(by_row)
-    np.put_along_axis(original, np.broadcast_to(perm[:, None, :], by_row.shape), by_row, axis=2)
-
-    pam_bits = patterns[original]
-    m = ref.bits_per_pam(mod)
-    symbol_bit = np.empty((count, paths.shape[1], layers, 2 * m), dtype=np.int64)
-    symbol_bit[..., 0::2] = pam_bits[:, :, 0::2, :]
-    symbol_bit[..., 1::2] = pam_bits[:, :, 1::2, :]
-
-    best = metric[:, 0]
-    zero = np.where(symbol_bit == 0, metric[:, :, None, None], np.inf).min(axis=1)
-    one = np.where(symbol_bit == 1, metric[:, :, None, None], np.inf).min(axis=1)
-    zero = np.where(np.isinf(zero), best[:, None, None] + ref.MISSING_DISTANCE, zero)
-    one = np.where(np.isinf(one), best[:, None, None] + ref.MISSING_DISTANCE, one)
-    aposteriori = (one - zero) / nvar[:, None, None]
-
-    weights = 1 << np.arange(2 * m - 1, -1, -1)
-    decisions = (symbol_bit[:, 0] * weights).sum(axis=-1)
+    penalties = nvar[:, None, None] * _column_penalties(prior, mod)
+    aposteriori, decisions = ref.kbest(h, y, nvar, mod, k=k, penalties=penalties)
     return PriorDetection(aposteriori, aposteriori - prior, decisions)
 
 
