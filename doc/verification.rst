@@ -472,7 +472,7 @@ The commit hold is tested in ``test_top_irc_hold.py``. Its top-level tests
 watch the commits on ``irq`` and pass them to the model, and each checks the
 commit cycle against the due cycle and the bound, which PRBs are whitened and
 which erased, and the counters. The results are those of a run of the file
-at commit 073fff0.
+at commit 4485498.
 
 .. list-table::
    :header-rows: 1
