@@ -864,9 +864,9 @@ async def irc_hold_abandon_rest_written(dut):
     slots = [swap.slot for swap in board.model.swaps]
     if slots != [0, 0]:
         errors.append(f"model swaps for slots {slots}, expected two for slot 0")
-    first_epoch = [t for t in tiles_of(board, long.rnti) if t.issue_cycle is not None and t.issue_cycle < second]
-    second_epoch = [t for t in tiles_of(board, long.rnti) if t.issue_cycle is not None and t.issue_cycle > second]
-    for label, tiles, want in (("first", first_epoch, set(whole)), ("second", second_epoch, set(after))):
+    first_table = [t for t in tiles_of(board, long.rnti) if t.issue_cycle is not None and t.issue_cycle < second]
+    second_table = [t for t in tiles_of(board, long.rnti) if t.issue_cycle is not None and t.issue_cycle > second]
+    for label, tiles, want in (("first", first_table, set(whole)), ("second", second_table, set(after))):
         got = {t.tile // spec.SLV_TILES_PER_PRB - long.start_prb for t in tiles if not t.erase and t.irc}
         if got != want:
             errors.append(f"{label} slot 0 table: PRBs whitened {sorted(got)}, expected {sorted(want)}")
