@@ -518,6 +518,11 @@ at commit 4485498.
        again: one skipped slot, the commit in the second cycle after that
        strobe, every tile of the replacing table erased
      - pass
+   * - ``irc_hold_second_strobe_late_packet``
+     - the same with a late IRC packet offered from the first due cycle: its
+       first beat is taken the cycle after the commit, so channel TREADY
+       stays low through the capture cycle
+     - pass
    * - ``irc_hold_statistics_page``
      - the page of slot 0 placed from the held commit, STATS_STATUS read
        where an unheld commit would place it

@@ -32,6 +32,7 @@ SEED_RETAG_WHOLE_PRB = 7309
 SEED_WAITING_SYMBOL0 = 7310
 SEED_ABANDON_REST_WRITTEN = 7311
 SEED_SECOND_STROBE_SAME_NUMBER = 7312
+SEED_SECOND_STROBE_LATE_PACKET = 7313
 
 QPSK, QAM16, QAM64 = spec.SLV_MOD_QPSK, spec.SLV_MOD_QAM16, spec.SLV_MOD_QAM64
 LOAD_SHIFT = 4
@@ -945,6 +946,48 @@ async def irc_hold_second_strobe_same_number(dut):
     report(errors)
 
 
+@cocotb.test()
+async def irc_hold_second_strobe_late_packet(dut):
+    env, scenario = await bring_up(dut, SEED_SECOND_STROBE_LATE_PACKET)
+    whitened = Allocation(0x7EC, 30, 1, layers=3, mod=QAM64, irc=True)
+    plain = Allocation(0x7ED, 50, 2, layers=2, mod=QAM16)
+    table = [whitened, plain]
+    errors = []
+
+    # a second slot strobe in the hold, and a late IRC packet offered from the first due cycle on. The admission
+    # drops its beats ahead of the covariance unit, so its first handshake shows the first cycle with channel
+    # TREADY high, while a plain packet would wait for the held PRB to leave the unit
+    await env.apb.program_slot(table)
+    env.ch.send_packet(**scenario.packet(1, plain, 0))
+    beats = env.ch.send_irc_packet(**scenario.irc_packet(0, whitened, 0))
+    send_symbol(env, scenario, table, 0, 0)
+    strobe = await strobe_after(env, beats[-1])
+    due = strobe + COMMIT_DUE["strobe"]
+    second = due + SECOND_STROBE_AFTER_DUE
+    env.timer.schedule(second, slot=True)
+    env.ch.pacing.open_cycle = due
+    late_packet = env.ch.send_irc_packet(**scenario.irc_packet(0, whitened, LATE_SLOT, covariance=other_covariance))
+    await env.apb.write_reg("ARM", 1)
+    await env.re.wait_idle(40000)
+    await env.ch.wait_idle(40000)
+    await env.wait_llr_idle()
+
+    commit = env.watch.first_after(due)
+    board, counters, records = await finish(env, errors)
+    cocotb.log.info("measured: slot strobes in cycles %d and %d, first due cycle %d, commit in cycle %s, first beat "
+                    "of the late packet in cycle %s", strobe, second, due, commit, late_packet[0].cycle)
+
+    # no beat from the first due cycle up to and including the commit, which follows the capture
+    expected_commit = second + COMMIT_DUE["strobe"]
+    if commit != expected_commit:
+        errors.append(f"commit in cycle {commit}, expected {expected_commit}, the second cycle after the second strobe")
+    if late_packet[0].cycle != expected_commit + 1:
+        errors.append(f"first beat of the late packet taken in cycle {late_packet[0].cycle}, expected "
+                      f"{expected_commit + 1}, the cycle after the commit")
+    check_counters(counters, {"SLOT_SKIPPED": 1, "LATE_CHAN": 1, "IRC_MISMATCH": 3, "COV_MISPLACED": 0}, errors)
+    report(errors)
+
+
 def run(testcase, seed):
     run_top("test_top_irc_hold", Path(__file__).parent, testcase, seed)
 
@@ -991,6 +1034,10 @@ def test_irc_retag_with_whole_prb_inside():
 
 def test_irc_hold_abandon_rest_written():
     run("irc_hold_abandon_rest_written", SEED_ABANDON_REST_WRITTEN)
+
+
+def test_irc_hold_second_strobe_late_packet():
+    run("irc_hold_second_strobe_late_packet", SEED_SECOND_STROBE_LATE_PACKET)
 
 
 @pytest.mark.xfail(strict=True, reason="the held PRB keeps its claim on the write bank through a retag with the same "
