@@ -63,7 +63,9 @@ The RTL is Verilog-2005 with bound SystemVerilog checkers, for ASAP7 at
   Newton-Raphson reciprocal square root, the whitening matrix W = 2^e L^-1 in a
   two-bank whitening store, whitened channel beats and whitened REs, and a
   tile check against the committed descriptor. Allocations without it are
-  detected bit for bit as before.
+  detected bit for bit as before. A slot strobe that falls inside a
+  covariance packet holds the commit only while the one PRB that the
+  covariance unit took whole is written, at most 64 cycles.
 - One fixed latency for every mode and channel, interference rejection on or
   off, with credit-based issue so the lanes never stall.
 - Late-input and late-output checks counted in cycles from each symbol
@@ -74,6 +76,11 @@ The RTL is Verilog-2005 with bound SystemVerilog checkers, for ASAP7 at
   every tile's R diagonal, noise reciprocal and best path, published once per
   slot on a double-buffered register page. Records that arrive while their
   set is being formed are counted in STATS_DROPPED with an interrupt bit.
+
+A priori input for iterative detection and decoding is not built yet. Its
+bit-exact model and fixed-point study (`doc/units/prior_study.rst`), its
+floating-point references (`doc/acceptance.rst`) and the plan of its
+interfaces (`doc/units/prior_plan.rst`) are in the repository.
 
 The design is described in `doc/specification.rst` (with a chapter per unit,
 the covariance unit's in `doc/units/irc.rst`),
@@ -111,6 +118,7 @@ runs `make ci`: `lint`, the tests with coverage on (`test-coverage`), `elab`,
 | Interference rejection, tile latency with IRC and plain allocations mixed | 200 cycles on all 11,937 tiles (5,484 whitened) | at most 200, fixed | `make test` (`test_accept_irc.py`) |
 | Interference rejection, full band and four symbols with the sink ready 80% of cycles | 11,099 cycles, every deadline met with a smallest margin of 84 cycles | at most 11,200, no deadline missed | `make test` (`test_accept_irc.py`) |
 | Interference rejection, raw BER over the whitened reference, two layers and two interferers 10, 20 and 30 dB above the noise, three SNRs each | 16-QAM 1.010 to 1.118, 64-QAM 1.011 to 1.172 but 1.318 at 30 dB, 256-QAM 1.038 to 1.219 but 1.275 at 30 dB; without IRC the same vectors give a raw BER of 0.030 to 0.457 | at most 1.25 | `make test` (`test_accept_irc.py`) |
+| The same at the two 30 dB points on ten times the test's sample in the models: bit-exact lane with fixed-point whitening / with floating-point whitening / floating-point K=10 search | 64-QAM at 27 dB 1.11 / 1.09 / 1.00 (726, 713 and 655 against 652 errors), 256-QAM at 33 dB 1.13 / 1.13 / 1.04 (1,088, 1,090 and 1,003 against 967) | at most 1.25 | `make irc-accuracy-study` |
 | Interference rejection with R = nvar I against the plain path, 16/64/256-QAM | mean LLR difference 0.21 / 0.29 / 1.50, above 2 in 0.42% / 3.14% / 12.4%, opposite signs 0 / 0 / 0.25% | at most 1 / 2 / 3, 3% / 8% / 20%, 0.5% (Covariance unit chapter) | `make test` (`test_accept_irc.py`) |
 | Synthesis of `slv_irc`, slow corner, 2.713 ns | 45,951 cells, +26 ps by the layout estimate, with the wider scale window of the factorization (45,646 cells and +105 ps before it) | no negative slack | `make synth SYNTH_TOP=slv_irc` |
 | Synthesis of `slv_qr`, slow corner, 2.713 ns | 1,075,063 cells, +49 ps by the layout estimate | no negative slack, 650,000 cells | `make synth SYNTH_TOP=slv_qr` |
@@ -120,7 +128,7 @@ runs `make ci`: `lint`, the tests with coverage on (`test-coverage`), `elab`,
 | Mutants, 42 one-line faults of the units in CI | 38 killed, 2 waived as equivalent in use, 2 proved equivalent | every fault killed, proved equivalent or at most 2 waived | `make mutants` |
 | Mutants of interference rejection, 6 rows drawn, not yet in CI | 3 killed, 1 proved equivalent, 2 neither killed nor proved (rows 48 and 53) | every fault killed, proved equivalent or waived | `run_mutants.py` on those rows (`doc/verification.rst`) |
 | Layout of 24 units and sub-units (table in `doc/synthesis.rst`) | every net routed, no router DRC violation, each routed netlist equivalent to its RTL, no negative setup or hold slack at WC and BC but for one row of the QR engine's conversion unit, which misses setup at WC by 966 ps from input to output | no violation, no negative slack | `make pnr` |
-| Netlist of `slv_top` from X in four states, without timing | control outputs known from the release, and the one-PRB and the full-symbol top-level tests replayed on it match the model, in 4 min 26 s and at most 9.2 GB on the netlist of `make synth` (6.1 GB on the lighter one of `make gatesim-synth`) | both, on the 24 GB machine | `make gatesim` |
+| Netlist of `slv_top` from X in four states, without timing | control outputs known from the release, and the one-PRB, the full-symbol and a two-PRB interference rejection test replayed on it match the model, in 4 min 39 s and at most 6.2 GB on the netlist of `make gatesim-synth` with interference rejection (5,062,996 cells). The flat netlist of `make synth` last ran before interference rejection, in 4 min 26 s and 9.2 GB | both, on the 24 GB machine | `make gatesim` |
 
 The lane and the statistics unit are laid out by the sub-units that hold
 their deepest paths, the QR engine by its leader, front-end and output units,
@@ -140,8 +148,8 @@ measured on the real-valued QR engine (`doc/acceptance.rst`).
 | The QR engine is not laid out whole, so the follower pair cycle through t, the hand-over from the main array to the tail array and the conversion have only the layout estimate (`make synth SYNTH_TOP=slv_qr`) | The leader unit, a follower column and the front-end and output units pass in their own layouts, each against port delays of 0.30 of the period. The engine has about a million cells |
 | BER ratio 1.29 at 64-QAM and 22 dB against 1.25 on the ten-times sample of the detection order study with the bit-exact lane model, 1,300 against 1,007 errors (`make order-study`) | The floating-point real SQRD order gives 1.32 at this point and the QR engine's bit-exact model with the floating-point search 1.31, so the loss comes from the order and the K=10 search and not from the lane's arithmetic. The acceptance test's own vectors give 1.00 there |
 | The top-level tests run on the netlist only as replays of their recordings on the RTL, which never stall the LLR stream (`make gatesim`) | Through VPI the simulator takes about ten times the memory of a plain testbench, more than the 24 GB of the machine for this netlist |
-| A fault on bit 0 of the soft-output LLR register of the netlist was not caught by the replayed tests (`make gatesim`), while the same fault on bit 7 was | The port keeps 8 of that word's 13 bits after a rounded shift, so a fault on its lowest bit reaches a port byte only through a rounding carry. Whether any vector of the two tests has such a carry was not examined |
-| `irc_accuracy_64qam` and `irc_accuracy_256qam` fail and are marked as expected failures: with interference 30 dB above the noise at the highest SNR, the raw BER is 1.318 times the whitened K=64 search's at 64-QAM and 27 dB (58 against 44 errors) and 1.275 times at 256-QAM and 33 dB (51 against 40 errors) (`make test`, `test_accept_irc.py`) | The cause is not isolated. The fixed-point study measures the whitening error at 20 to 30 dB of interference at about 2^-6, and its BER figure covers 16-QAM with ML only, where the design meets the limit |
+| Bits 0 to 3 of the soft-output LLR register never reach a port byte, so a fault on them cannot be caught at the LLR port (`make gatesim`, planted faults in `tools/README.rst`) | The port byte is clamp((x + 16) >>> 5) of the 13-bit LLR x, which drops them. No LLR of the three replays depends on them, faults on bits 0 and 3 passed every replay and a fault on bit 4 failed all three. The registers of these bits cost area for nothing |
+| `irc_accuracy_64qam` and `irc_accuracy_256qam` fail and are marked as expected failures: with interference 30 dB above the noise at the highest SNR, the raw BER is 1.318 times the whitened K=64 search's at 64-QAM and 27 dB (58 against 44 errors) and 1.275 times at 256-QAM and 33 dB (51 against 40 errors) (`make test`, `test_accept_irc.py`) | On ten times the test's sample the design gives 1.11 and 1.13 (`make irc-accuracy-study`), and two of the ten draws of the test's size exceed 1.25 at each point, so the misses are the spread of a sample of about 40 reference errors. Fixed-point against floating-point whitening is 1.02 and 1.00 there, and the floating-point K=10 search 1.00 and 1.04 (Covariance unit chapter, section Accuracy study). No word length was changed |
 | A covariance packet that is still arriving at the slot boundary defers the commit, and with it symbol 0, until its last beat has left the covariance unit or the unit has moved none of its beats for 80 cycles, so a long packet in progress can hold the commit for the rest of the packet | The hold keeps the last PRBs of a packet that arrived before the boundary from being dropped as late while they are still being whitened. It is not bounded to the unit's drain, and the top-level model does not model it, so the tests keep slot strobes away from covariance packets |
 | A capture that replaces a held table with the same slot number leaves the PRB that holds the commit in the write bank: it keeps holding the commit, and its tiles and whitening entry become valid after the retag cleared the bank, though they were taken for the replaced table (`hold_retag_same_number`, an expected failure of `make test`) | The write side judges a PRB leaving the covariance unit by its slot tag alone, which the same number still matches |
 | The top-level model commits a table at its slot strobe and swaps the banks in the due cycle, so it does not see a held table replaced by a slot strobe that comes during the hold, which the design counts as a skipped slot (`test_model_hold_second_strobe_replaces_held_table`, an expected failure of `make test`) | The model has no figure for the length of the hold |
