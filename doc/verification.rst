@@ -495,6 +495,11 @@ at commit 4485498.
        whitened, STATUS pending and deferred through the hold, a late packet
        offered from the due cycle taken the cycle after the commit
      - pass, held 58 cycles
+   * - ``irc_hold_longest``
+     - a one-PRB packet taken back to back whose last tile beat falls in the
+       capture cycle: the longest hold of the channel store chapter, 62
+       cycles, within the bound
+     - pass, held 62 cycles
    * - ``plain_packet_across_strobe``
      - a plain packet across the strobe: the commit exactly in the due cycle,
        beats taken in the cycles before and after it but not in it, the

@@ -33,6 +33,7 @@ SEED_WAITING_SYMBOL0 = 7310
 SEED_ABANDON_REST_WRITTEN = 7311
 SEED_SECOND_STROBE_SAME_NUMBER = 7312
 SEED_SECOND_STROBE_LATE_PACKET = 7313
+SEED_LONGEST_HOLD = 7314
 
 QPSK, QAM16, QAM64 = spec.SLV_MOD_QPSK, spec.SLV_MOD_QAM16, spec.SLV_MOD_QAM64
 LOAD_SHIFT = 4
@@ -77,6 +78,10 @@ RETAG_REACH = 12
 # cycle and too few for the PRB to be taken whole before the due cycle
 REST_WRITTEN_PRB = 2
 LOAD_LEAD = 6
+
+# the longest hold that the channel store chapter states, of a PRB whose last tile beat is taken in the capture
+# cycle after beats taken back to back from the packet's first
+LONGEST_HOLD = 62
 
 # length of a hold in the model tests on hand-made logs
 HELD_CYCLES = 30
@@ -988,6 +993,43 @@ async def irc_hold_second_strobe_late_packet(dut):
     report(errors)
 
 
+@cocotb.test()
+async def irc_hold_longest(dut):
+    env, scenario = await bring_up(dut, SEED_LONGEST_HOLD)
+    whitened = Allocation(0x7EE, 60, 1, layers=4, mod=QAM16, irc=True)
+    errors = []
+
+    # a one-PRB packet taken back to back, with the slot strobe placed so that its last tile beat falls in the
+    # capture cycle
+    await env.apb.program_slot([whitened])
+    beats = env.ch.send_irc_packet(**scenario.irc_packet(0, whitened, 0))
+    send_symbol(env, scenario, [whitened], 0, 0)
+    first = await env.ch.wait_taken(beats[0])
+    strobe = first + len(beats) - 2
+    env.timer.schedule(strobe, slot=True)
+    env.re.pacing.open_cycle = strobe + 1
+    env.re.pacing.hold = False
+    await env.re.wait_idle(40000)
+    await env.wait_llr_idle()
+
+    due = strobe + COMMIT_DUE["strobe"]
+    commit = commit_window(env, due, errors)
+    board, counters, records = await finish(env, errors)
+    cocotb.log.info("measured: first beat in cycle %d, last beat in cycle %d, slot strobe in cycle %d, commit due in "
+                    "cycle %d, commit in cycle %s (held %s cycles)", first, beats[-1].cycle, strobe, due, commit,
+                    None if commit is None else commit - due)
+
+    if beats[-1].cycle != strobe + 1:
+        errors.append(f"last tile beat taken in cycle {beats[-1].cycle}, not in the capture cycle {strobe + 1}, "
+                      "so the case was missed")
+    elif commit is not None and commit - due != LONGEST_HOLD:
+        errors.append(f"commit held {commit - due} cycles, the channel store chapter states {LONGEST_HOLD} for "
+                      "this case")
+    check_prbs(board, whitened, [0], errors)
+    check_counters(counters, {"LATE_CHAN": 0, "ERASED_TILE": 0, "IRC_MISMATCH": 0, "COV_MISPLACED": 0}, errors)
+    report(errors)
+
+
 def run(testcase, seed):
     run_top("test_top_irc_hold", Path(__file__).parent, testcase, seed)
 
@@ -1034,6 +1076,10 @@ def test_irc_retag_with_whole_prb_inside():
 
 def test_irc_hold_abandon_rest_written():
     run("irc_hold_abandon_rest_written", SEED_ABANDON_REST_WRITTEN)
+
+
+def test_irc_hold_longest():
+    run("irc_hold_longest", SEED_LONGEST_HOLD)
 
 
 def test_irc_hold_second_strobe_late_packet():
