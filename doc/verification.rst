@@ -495,6 +495,10 @@ at commit 4485498.
        whitened, STATUS pending and deferred through the hold, a late packet
        offered from the due cycle taken the cycle after the commit
      - pass, held 58 cycles
+   * - ``irc_hold_prb_past_band``
+     - a good PRB named 273 taken whole right before the strobe: the commit
+       in the due cycle, since that PRB is not written
+     - pass
    * - ``irc_hold_longest``
      - a one-PRB packet taken back to back whose last tile beat falls in the
        capture cycle: the longest hold of the channel store chapter, 62

@@ -34,6 +34,7 @@ SEED_ABANDON_REST_WRITTEN = 7311
 SEED_SECOND_STROBE_SAME_NUMBER = 7312
 SEED_SECOND_STROBE_LATE_PACKET = 7313
 SEED_LONGEST_HOLD = 7314
+SEED_PAST_LAST_PRB = 7315
 
 QPSK, QAM16, QAM64 = spec.SLV_MOD_QPSK, spec.SLV_MOD_QAM16, spec.SLV_MOD_QAM64
 LOAD_SHIFT = 4
@@ -1030,6 +1031,36 @@ async def irc_hold_longest(dut):
     report(errors)
 
 
+@cocotb.test()
+async def irc_hold_prb_past_band(dut):
+    env, scenario = await bring_up(dut, SEED_PAST_LAST_PRB)
+    top = Allocation(0x7EF, spec.SLV_NUM_PRB - 3, 3, layers=2, mod=QAM16, irc=True)
+    past = replace(top, start_prb=spec.SLV_NUM_PRB, prb_count=1)
+    errors = []
+
+    # a good PRB named past the band is taken whole right before the strobe, and must not hold the commit
+    await env.apb.program_slot([top])
+    beats = env.ch.send_irc_packet(**scenario.irc_packet(0, past, 0))
+    send_symbol(env, scenario, [top], 0, 0)
+    strobe = await strobe_after(env, beats[-1])
+    await env.re.wait_idle(40000)
+    await env.wait_llr_idle()
+
+    due = strobe + COMMIT_DUE["strobe"]
+    commit = commit_window(env, due, errors)
+    board, counters, records = await finish(env, errors)
+    cocotb.log.info("measured: last beat in cycle %d, slot strobe in cycle %d, commit due in cycle %d, commit in "
+                    "cycle %s", beats[-1].cycle, strobe, due, commit)
+
+    if commit != due:
+        errors.append(f"commit in cycle {commit}, expected the due cycle {due}, since PRB {spec.SLV_NUM_PRB} is not "
+                      "written")
+    check_prbs(board, top, [], errors)
+    lost = spec.SLV_TILES_PER_PRB * top.prb_count
+    check_counters(counters, {"LATE_CHAN": 0, "ERASED_TILE": lost, "IRC_MISMATCH": lost, "COV_MISPLACED": 0}, errors)
+    report(errors)
+
+
 def run(testcase, seed):
     run_top("test_top_irc_hold", Path(__file__).parent, testcase, seed)
 
@@ -1076,6 +1107,10 @@ def test_irc_retag_with_whole_prb_inside():
 
 def test_irc_hold_abandon_rest_written():
     run("irc_hold_abandon_rest_written", SEED_ABANDON_REST_WRITTEN)
+
+
+def test_irc_hold_prb_past_band():
+    run("irc_hold_prb_past_band", SEED_PAST_LAST_PRB)
 
 
 def test_irc_hold_longest():
