@@ -1386,7 +1386,7 @@ def test_model_hold_replacing_commit_bounded_from_first_due():
     # one cycle earlier the commit falls on the bound
     timeline = hold_timeline([alloc])
     take(timeline, irc_packet_beats(alloc, 0))
-    strobe = timeline.strobe(slot=True)
+    assert timeline.strobe(slot=True) + COMMIT_DUE["strobe"] == due
     timeline.apb.append(ApbResult(True, spec.SLV_REG_ARM, 1, False, timeline.tick()))
     timeline.cycle = due + bound - 3
     second = timeline.strobe(slot=True)
