@@ -68,6 +68,7 @@ module slv_top (
   // host and timing
   wire                    tm_capture;
   wire                    tm_commit;
+  wire                    tm_commit_due;
   wire                    tm_pend_valid;
   wire                    tm_act_valid;
   wire                    tm_deferred;
@@ -134,10 +135,6 @@ module slv_top (
   wire                          cs_irc_hold;
   wire [SLV_BANK_W-1:0]         cs_act_bank;
   wire [SLV_BANK_W-1:0]         cs_wr_bank;
-
-  // commit, held while whole prbs leave the covariance unit
-  wire                          top_commit_ok = ing_commit_ok && !cs_irc_hold;
-  wire                          top_commit_due = tm_pend_valid && ing_commit_ok && !tm_capture;
 
   wire                          ing_ws_rd_en;
   wire [SLV_WS_AW-1:0]          ing_ws_rd_prb;
@@ -259,13 +256,15 @@ module slv_top (
       .host_slot_value   (host_slot_value),
       .tm_capture        (tm_capture),
       .tm_commit         (tm_commit),
+      .tm_commit_due     (tm_commit_due),
       .tm_pend_valid     (tm_pend_valid),
       .tm_act_valid      (tm_act_valid),
       .tm_deferred       (tm_deferred),
       .tm_slot_next      (tm_slot_next),
       .tm_pend_slot      (tm_pend_slot),
       .tm_act_slot       (tm_act_slot),
-      .ing_commit_ok     (top_commit_ok),
+      .ing_commit_ok     (ing_commit_ok),
+      .cs_irc_hold       (cs_irc_hold),
       .tm_strobe_seen    (tm_strobe_seen),
       .ing_ts_sym        (ing_ts_sym),
       .tm_ts             (tm_ts),
@@ -337,7 +336,7 @@ module slv_top (
       .s_ch_tuser     (s_ch_tuser),
       .tm_wr_slot     (tm_wr_slot),
       .tm_wr_retag    (tm_wr_retag),
-      .tm_commit_due  (top_commit_due),
+      .tm_commit_due  (tm_commit_due),
       .tm_commit      (tm_commit),
       .ing_cs_tile    (ing_cs_tile),
       .ing_cs_alloc   (ing_cs_alloc),

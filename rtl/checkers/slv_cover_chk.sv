@@ -720,7 +720,7 @@ bind slv_top slv_cover_chk u_cover_chk (
     .host_irc_load_en  (host_irc_load_en),
     .cs_ws_wr_en       (cs_ws_wr_en),
     .cs_ws_clr_en      (cs_ws_clr_en),
-    .commit_due        (top_commit_due),
+    .commit_due        (tm_commit_due),
     .cs_irc_hold       (cs_irc_hold),
     .irc_open          (u_chan_store.u_irc.irc_open)
 );

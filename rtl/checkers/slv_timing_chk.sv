@@ -7,8 +7,10 @@ module slv_timing_chk (
     symbol_strobe,
     host_slot_load,
     ing_commit_ok,
+    cs_irc_hold,
     tm_capture,
     tm_commit,
+    tm_commit_due,
     tm_pend_valid,
     tm_act_valid,
     tm_slot_next,
@@ -31,8 +33,10 @@ module slv_timing_chk (
   input wire symbol_strobe;
   input wire host_slot_load;
   input wire ing_commit_ok;
+  input wire cs_irc_hold;
   input wire tm_capture;
   input wire tm_commit;
+  input wire tm_commit_due;
   input wire tm_pend_valid;
   input wire tm_act_valid;
   input wire [SLV_SLOT_W-1:0] tm_slot_next;
@@ -75,9 +79,13 @@ module slv_timing_chk (
   a_commit_needs_pending :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) tm_commit |-> tm_pend_valid);
 
+  a_due_when_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+      tm_commit_due == (tm_pend_valid && ing_commit_ok && !tm_capture));
+
   a_commit_when_allowed :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
-      tm_commit == (tm_pend_valid && ing_commit_ok && !tm_capture));
+      tm_commit == (tm_pend_valid && ing_commit_ok && !tm_capture && !cs_irc_hold));
 
   a_commit_pulse :
   assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) tm_commit |=> !tm_commit);
@@ -156,8 +164,10 @@ bind slv_timing slv_timing_chk u_timing_chk (
     .symbol_strobe     (symbol_strobe),
     .host_slot_load    (host_slot_load),
     .ing_commit_ok     (ing_commit_ok),
+    .cs_irc_hold       (cs_irc_hold),
     .tm_capture        (tm_capture),
     .tm_commit         (tm_commit),
+    .tm_commit_due     (tm_commit_due),
     .tm_pend_valid     (tm_pend_valid),
     .tm_act_valid      (tm_act_valid),
     .tm_slot_next      (tm_slot_next),

@@ -9,6 +9,7 @@ module slv_timing (
     host_slot_value,
     tm_capture,
     tm_commit,
+    tm_commit_due,
     tm_pend_valid,
     tm_act_valid,
     tm_deferred,
@@ -16,6 +17,7 @@ module slv_timing (
     tm_pend_slot,
     tm_act_slot,
     ing_commit_ok,
+    cs_irc_hold,
     tm_strobe_seen,
     ing_ts_sym,
     tm_ts,
@@ -42,6 +44,7 @@ module slv_timing (
   input wire [SLV_SLOT_W-1:0] host_slot_value;
   output wire tm_capture;
   output wire tm_commit;
+  output wire tm_commit_due;
   output wire tm_pend_valid;
   output wire tm_act_valid;
   output wire tm_deferred;
@@ -49,6 +52,7 @@ module slv_timing (
   output wire [SLV_SLOT_W-1:0] tm_pend_slot;
   output wire [SLV_SLOT_W-1:0] tm_act_slot;
   input wire ing_commit_ok;
+  input wire cs_irc_hold;
   output wire [SLV_NUM_SYM-1:0] tm_strobe_seen;
   input wire [SLV_SYM_W-1:0] ing_ts_sym;
   output wire [SLV_TIME_W-1:0] tm_ts;
@@ -71,6 +75,7 @@ module slv_timing (
   reg  [            SLV_NUM_SYM-1:0] tm_seen_q;
   reg  [              SLV_SYM_W-1:0] tm_sym_next_q;
   reg  [            SLV_CYCLE_W-1:0] tm_cycle_q;
+  wire                               tm_due_now;
   wire                               tm_commit_now;
   wire                               tm_sym_take;
   wire [ SLV_NUM_SYM*SLV_TIME_W-1:0] tm_stamps;
@@ -86,7 +91,9 @@ module slv_timing (
     end
   end
 
-  assign tm_commit_now = tm_pend_valid_q && ing_commit_ok && !tm_capture_q;
+  // commit due without the hold, and the commit once the channel store releases it
+  assign tm_due_now = tm_pend_valid_q && ing_commit_ok && !tm_capture_q;
+  assign tm_commit_now = tm_due_now && !cs_irc_hold;
 
   // pending and active slot state
   always @(posedge clk or negedge rst_n) begin
@@ -111,7 +118,7 @@ module slv_timing (
 
       if (tm_commit_now) begin
         tm_deferred_q <= 1'b0;
-      end else if (tm_pend_valid_q && !ing_commit_ok) begin
+      end else if (tm_pend_valid_q && (!ing_commit_ok || cs_irc_hold)) begin
         tm_deferred_q <= 1'b1;
       end
     end
@@ -207,6 +214,7 @@ module slv_timing (
   // outputs
   assign tm_capture = tm_capture_q;
   assign tm_commit = tm_commit_now;
+  assign tm_commit_due = tm_due_now;
   assign tm_pend_valid = tm_pend_valid_q;
   assign tm_act_valid = tm_act_valid_q;
   assign tm_deferred = tm_deferred_q;

@@ -9,6 +9,7 @@ from common import slv_runner
 
 SEED_TIMING = 3301
 SEED_TIMING_SOAK = 3307
+SEED_TIMING_SOAK_HOLD = 3308
 
 CLOCK_NS = 10
 NUM_SYM = 14
@@ -39,12 +40,13 @@ class TimingModel:
     def wr_slot(self):
         return self.pend_slot if self.pend_valid else self.slot_next
 
-    def outputs(self, commit_ok, ts_sym):
-        commit = int(self.pend_valid and commit_ok and not self.capture)
+    def outputs(self, commit_ok, hold, ts_sym):
+        due = int(self.pend_valid and commit_ok and not self.capture)
         later_strobe = self.pend_valid or self.capture
         return dict(
             tm_capture=self.capture,
-            tm_commit=commit,
+            tm_commit_due=due,
+            tm_commit=int(due and not hold),
             tm_pend_valid=self.pend_valid,
             tm_act_valid=self.act_valid,
             tm_deferred=self.deferred,
@@ -59,15 +61,16 @@ class TimingModel:
             tm_cycle_ts=self.cycle_stamps[ts_sym] if ts_sym < NUM_SYM else 0,
         )
 
-    def edge(self, slot_strobe, symbol_strobe, time_count, slot_load, slot_value, commit_ok):
+    def edge(self, slot_strobe, symbol_strobe, time_count, slot_load, slot_value, commit_ok, hold):
         """Advance one edge; returns the expected tm_wr_retag of the cycle just ended."""
-        commit = self.pend_valid and commit_ok and not self.capture
+        commit = self.pend_valid and commit_ok and not self.capture and not hold
         replaced = self.capture and self.pend_valid
         before = self.wr_slot()
 
+        # a held commit counts as deferred
         if commit:
             self.deferred = 0
-        elif self.pend_valid and not commit_ok:
+        elif self.pend_valid and (not commit_ok or hold):
             self.deferred = 1
 
         if self.capture:
@@ -103,20 +106,20 @@ class TimingBench:
         self.model = TimingModel()
         self.time = 1000
         self.cycles = 0
-        self.counts = dict(tm_capture=0, tm_commit=0, tm_ev_slot_skipped=0, tm_wr_retag=0)
+        self.counts = dict(tm_capture=0, tm_commit=0, tm_commit_due=0, tm_ev_slot_skipped=0, tm_wr_retag=0)
 
     async def start(self):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
         dut.rst_n.value = 0
-        self.drive(0, 0, 0, 0, 0, 0)
+        self.drive(0, 0, 0, 0, 0, 0, 0)
         for _ in range(3):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         await RisingEdge(dut.clk)
         self.model.cycle = 1
 
-    def drive(self, slot_strobe, symbol_strobe, slot_load, slot_value, commit_ok, ts_sym):
+    def drive(self, slot_strobe, symbol_strobe, slot_load, slot_value, commit_ok, hold, ts_sym):
         dut = self.dut
         dut.slot_strobe.value = slot_strobe
         dut.symbol_strobe.value = symbol_strobe
@@ -125,21 +128,23 @@ class TimingBench:
         dut.host_slot_load.value = slot_load
         dut.host_slot_value.value = slot_value
         dut.ing_commit_ok.value = commit_ok
+        dut.cs_irc_hold.value = hold
         dut.ing_ts_sym.value = ts_sym
 
-    async def step(self, slot_strobe=0, symbol_strobe=0, slot_load=0, slot_value=0, commit_ok=1, ts_sym=None):
+    async def step(self, slot_strobe=0, symbol_strobe=0, slot_load=0, slot_value=0, commit_ok=1, hold=0,
+                   ts_sym=None):
         dut, model = self.dut, self.model
         if ts_sym is None:
             ts_sym = random.randrange(16)
-        self.drive(slot_strobe, symbol_strobe, slot_load, slot_value, commit_ok, ts_sym)
+        self.drive(slot_strobe, symbol_strobe, slot_load, slot_value, commit_ok, hold, ts_sym)
         await Timer(1, "ns")
-        expected = model.outputs(commit_ok, ts_sym)
+        expected = model.outputs(commit_ok, hold, ts_sym)
         for name, value in expected.items():
             if value is None:
                 continue
             got = int(getattr(dut, name).value)
             assert got == value, f"{name} = {got:#x}, expected {value:#x} at cycle {self.cycles}"
-        retag = model.edge(slot_strobe, symbol_strobe, self.time, slot_load, slot_value, commit_ok)
+        retag = model.edge(slot_strobe, symbol_strobe, self.time, slot_load, slot_value, commit_ok, hold)
         assert int(dut.tm_wr_retag.value) == retag, f"tm_wr_retag at cycle {self.cycles}"
         for name in self.counts:
             self.counts[name] += int(getattr(dut, name).value)
@@ -247,25 +252,61 @@ async def timing_skipped_slot_and_loads(dut):
 
 
 @cocotb.test()
+async def timing_commit_hold(dut):
+    """The hold keeps a due commit back and counts as deferral, and a replacing capture ends the due cycles."""
+    random.seed(SEED_TIMING)
+    bench = TimingBench(dut)
+    await bench.start()
+    await bench.step(slot_strobe=1, symbol_strobe=1, hold=1)
+    await bench.idle(6, hold=1)
+    assert bench.counts["tm_commit"] == 0 and bench.counts["tm_commit_due"] == 5
+    assert bench.model.deferred == 1
+    await bench.idle(2)
+    assert bench.counts["tm_commit"] == 1
+
+    # a slot strobe during the hold replaces the pending table, the commit is not due in the capture cycle
+    await bench.step(slot_strobe=1, symbol_strobe=1, hold=1)
+    await bench.idle(4, hold=1)
+    await bench.step(slot_strobe=1, hold=1)
+    await bench.step(hold=1)
+    await bench.idle(3, hold=0)
+    assert bench.counts["tm_commit"] == 2 and bench.counts["tm_ev_slot_skipped"] == 1
+
+    # the hold alone never makes a commit due
+    due_before = bench.counts["tm_commit_due"]
+    await bench.step(slot_strobe=1, symbol_strobe=1, commit_ok=0, hold=1)
+    await bench.idle(5, commit_ok=0, hold=1)
+    assert bench.counts["tm_commit_due"] == due_before
+    await bench.idle(3)
+    assert bench.counts["tm_commit"] == 3
+
+
+@cocotb.test()
 async def timing_random_soak(dut):
     """Random strobes, loads and commit_ok, every output checked every cycle."""
     rng = random.Random(SEED_TIMING_SOAK)
+    hold_rng = random.Random(SEED_TIMING_SOAK_HOLD)
     random.seed(SEED_TIMING_SOAK)
     bench = TimingBench(dut)
     await bench.start()
     last = dict(slot_strobe=0, symbol_strobe=0, slot_load=0)
     commit_ok = 1
+    hold = 0
+    held = 0
     while bench.cycles < SOAK_CYCLES:
         slot_strobe = int(not last["symbol_strobe"] and rng.random() < 0.01)
         symbol_strobe = int(slot_strobe or (not last["symbol_strobe"] and rng.random() < 0.08))
         slot_load = int(not last["slot_load"] and rng.random() < 0.005)
         if rng.random() < 0.05:
             commit_ok = int(rng.random() < 0.6)
+        if hold_rng.random() < 0.1:
+            hold = int(hold_rng.random() < 0.3)
+        held += int(bool(bench.model.pend_valid and commit_ok and not bench.model.capture and hold))
         last = dict(slot_strobe=slot_strobe, symbol_strobe=symbol_strobe, slot_load=slot_load)
         await bench.step(slot_strobe=slot_strobe, symbol_strobe=symbol_strobe, slot_load=slot_load,
-                         slot_value=rng.randrange(SLOT_MOD), commit_ok=commit_ok)
-    dut._log.info("soak: %s over %d cycles", bench.counts, bench.cycles)
-    assert bench.counts["tm_ev_slot_skipped"] > 0 and bench.counts["tm_commit"] > 0
+                         slot_value=rng.randrange(SLOT_MOD), commit_ok=commit_ok, hold=hold)
+    dut._log.info("soak: %s over %d cycles, %d of them due and held", bench.counts, bench.cycles, held)
+    assert bench.counts["tm_ev_slot_skipped"] > 0 and bench.counts["tm_commit"] > 0 and held > 0
 
 
 @cocotb.test()
@@ -289,7 +330,7 @@ async def timing_reset_mid_slot(dut):
     dut.host_slot_load.value = 0
     await RisingEdge(dut.clk)
     await Timer(1, "ns")
-    for name in ("tm_capture", "tm_commit", "tm_pend_valid", "tm_act_valid", "tm_deferred", "tm_slot_next",
+    for name in ("tm_capture", "tm_commit", "tm_commit_due", "tm_pend_valid", "tm_act_valid", "tm_deferred", "tm_slot_next",
                  "tm_strobe_seen", "tm_wr_retag", "tm_ev_slot_skipped"):
         assert int(getattr(dut, name).value) == 0, name
     stamps = bench.model.stamps
