@@ -16,6 +16,7 @@ module slv_irc (
     irc_out_last,
     irc_out_keep,
     irc_whole,
+    irc_drain_slot,
     ws_wr_en,
     ws_wr_prb,
     ws_wr_entry,
@@ -49,6 +50,7 @@ module slv_irc (
   output wire irc_out_last;
   output wire irc_out_keep;
   output wire irc_whole;
+  output wire [SLV_SLOT_W-1:0] irc_drain_slot;
   output wire ws_wr_en;
   output wire [SLV_WS_AW-1:0] ws_wr_prb;
   output wire [SLV_WS_ENTRY_W-1:0] ws_wr_entry;
@@ -551,5 +553,8 @@ module slv_irc (
 
   // a prb taken whole that the stores will keep, which a commit must wait for
   assign irc_whole = irc_drain_q && !irc_rec_bad_q && !irc_rec_over_q;
+
+  // slot tag of the prb in the drain, from its record and never from the input
+  assign irc_drain_slot = irc_rec_user_q[SLV_CU_SLOT_LSB+:SLV_SLOT_W];
 
 endmodule
