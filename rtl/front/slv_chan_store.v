@@ -116,13 +116,11 @@ module slv_chan_store (
   assign cs_wr_bank = (cs_act_bank_q == LAST_BANK[SLV_BANK_W-1:0]) ? {SLV_BANK_W{1'b0}}
       : cs_act_bank_q + 1'b1;
 
-  // beats outside a packet are dropped whatever their tag, so only packet beats wait. late
-  // beats of a covariance packet stop here, the rest reach the write side and are judged again.
-  // no beat is taken while the commit is due, so a held commit waits only for prbs already whole
-  wire                   cs_wait = cs_in_pkt && !cs_match && !cs_late;
-  wire                   cs_pass = !(cs_in_pkt && cs_late && cs_pkt_irc);
-  wire                   cs_open = port_en && !tm_commit_due && !tm_wr_retag && !cs_wait;
-  wire                   irc_in_ready;
+  // admission, late beats of a covariance packet stop here
+  wire cs_wait = cs_in_pkt && !cs_match && !cs_late;
+  wire cs_pass = !(cs_in_pkt && cs_late && cs_pkt_irc);
+  wire cs_open = port_en && !tm_commit_due && !tm_wr_retag && !cs_wait;
+  wire irc_in_ready;
 
   assign s_ch_tready = cs_open && (!cs_pass || irc_in_ready);
   wire cs_accept = s_ch_tvalid && s_ch_tready;
@@ -152,15 +150,17 @@ module slv_chan_store (
   end
 
   // covariance unit, plain beats pass in the same cycle
-  wire                   irc_out_valid;
-  wire                   irc_out_ready = port_en && !tm_commit && !tm_wr_retag;
-  wire [ SLV_AXIS_W-1:0] irc_out_data;
+  wire                     cs_bank_change = tm_commit || tm_wr_retag;
+  wire                     irc_out_valid;
+  wire                     irc_out_ready = port_en && !tm_commit && !tm_wr_retag;
+  wire [   SLV_AXIS_W-1:0] irc_out_data;
   wire [SLV_CH_USER_W-1:0] irc_out_user;
-  wire                   irc_out_last;
-  wire                   irc_out_keep;
-  wire                   irc_ws_wr_en;
-  wire                   irc_ws_clr_en;
-  wire                   irc_whole;
+  wire                     irc_out_last;
+  wire                     irc_out_keep;
+  wire                     irc_ws_wr_en;
+  wire                     irc_ws_clr_en;
+  wire                     irc_whole;
+  wire [   SLV_SLOT_W-1:0] irc_drain_slot;
 
   slv_irc u_irc (
       .clk             (clk),
@@ -172,7 +172,7 @@ module slv_chan_store (
       .irc_in_last     (s_ch_tlast),
       .irc_load_en     (host_irc_load_en),
       .irc_load_shift  (host_irc_load_shift),
-      .irc_abandon     (tm_commit),
+      .irc_abandon     (cs_bank_change),
       .irc_out_valid   (irc_out_valid),
       .irc_out_ready   (irc_out_ready),
       .irc_out_data    (irc_out_data),
@@ -180,6 +180,7 @@ module slv_chan_store (
       .irc_out_last    (irc_out_last),
       .irc_out_keep    (irc_out_keep),
       .irc_whole       (irc_whole),
+      .irc_drain_slot  (irc_drain_slot),
       .ws_wr_en        (irc_ws_wr_en),
       .ws_wr_prb       (cs_ws_wr_prb),
       .ws_wr_entry     (cs_ws_wr_entry),
@@ -189,26 +190,43 @@ module slv_chan_store (
       .irc_ev_misplaced(cs_ev_cov_misplaced)
   );
 
-  // write side framing, with the slot tag judged again because a commit can fall between a
-  // covariance packet's admission and its output
-  wire [ SLV_TILE_W-1:0] cs_out_tile = irc_out_user[SLV_CU_TILE_LSB+:SLV_TILE_W];
-  wire [ SLV_SLOT_W-1:0] cs_out_slot = irc_out_user[SLV_CU_SLOT_LSB+:SLV_SLOT_W];
-  wire                   cs_out_sop = irc_out_user[SLV_CU_SOP_LSB];
-  wire                   cs_out_match = (cs_out_slot == tm_wr_slot);
-  wire                   cs_out_accept = irc_out_valid && irc_out_ready;
+  // a commit or retag ends the write bank claim of the whole prb in the drain, whose slot tag a
+  // retag with the same number leaves matching
+  reg cs_claim_lost_q;
 
-  reg                    cs_out_pkt_q;
-  reg  [      ROW_W-1:0] cs_row_q;
-  reg  [ SLV_TILE_W-1:0] cs_tile_q;
-  reg                    cs_over_q;
-  reg                    cs_tile_ok_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cs_claim_lost_q <= 1'b0;
+    end else if (!irc_whole) begin
+      cs_claim_lost_q <= 1'b0;
+    end else if (cs_bank_change) begin
+      cs_claim_lost_q <= 1'b1;
+    end
+  end
 
-  wire                   cs_out_in_pkt = cs_out_sop || cs_out_pkt_q;
-  wire [      ROW_W-1:0] cs_row = cs_out_sop ? {ROW_W{1'b0}} : cs_row_q;
-  wire [ SLV_TILE_W-1:0] cs_tile = cs_out_sop ? cs_out_tile : cs_tile_q;
-  wire                   cs_over = cs_out_sop ? (cs_out_tile > LAST_TILE) : cs_over_q;
-  wire                   cs_beat_ok = cs_out_in_pkt && cs_out_match && !cs_over && irc_out_keep;
-  wire                   cs_tile_ok = cs_beat_ok && (cs_row == {ROW_W{1'b0}} || cs_tile_ok_q);
+  // commit hold from the drain record only, so no input port reaches the commit
+  assign cs_irc_hold = irc_whole && !cs_claim_lost_q && (irc_drain_slot == tm_wr_slot);
+
+  // write side framing, the slot tag judged again
+  wire [SLV_TILE_W-1:0] cs_out_tile = irc_out_user[SLV_CU_TILE_LSB+:SLV_TILE_W];
+  wire [SLV_SLOT_W-1:0] cs_out_slot = irc_out_user[SLV_CU_SLOT_LSB+:SLV_SLOT_W];
+  wire                  cs_out_sop = irc_out_user[SLV_CU_SOP_LSB];
+  wire                  cs_claim_lost = irc_whole && cs_claim_lost_q;
+  wire                  cs_out_match = (cs_out_slot == tm_wr_slot) && !cs_claim_lost;
+  wire                  cs_out_accept = irc_out_valid && irc_out_ready;
+
+  reg                   cs_out_pkt_q;
+  reg  [     ROW_W-1:0] cs_row_q;
+  reg  [SLV_TILE_W-1:0] cs_tile_q;
+  reg                   cs_over_q;
+  reg                   cs_tile_ok_q;
+
+  wire                  cs_out_in_pkt = cs_out_sop || cs_out_pkt_q;
+  wire [     ROW_W-1:0] cs_row = cs_out_sop ? {ROW_W{1'b0}} : cs_row_q;
+  wire [SLV_TILE_W-1:0] cs_tile = cs_out_sop ? cs_out_tile : cs_tile_q;
+  wire                  cs_over = cs_out_sop ? (cs_out_tile > LAST_TILE) : cs_over_q;
+  wire                  cs_beat_ok = cs_out_in_pkt && cs_out_match && !cs_over && irc_out_keep;
+  wire                  cs_tile_ok = cs_beat_ok && (cs_row == {ROW_W{1'b0}} || cs_tile_ok_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -233,15 +251,12 @@ module slv_chan_store (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cs_tile_ok_q <= 1'b0;
-    end else if (tm_commit || tm_wr_retag) begin
+    end else if (cs_bank_change) begin
       cs_tile_ok_q <= 1'b0;
     end else if (cs_out_accept && cs_out_in_pkt) begin
       cs_tile_ok_q <= cs_tile_ok;
     end
   end
-
-  // commit hold while a whole prb of the write bank leaves slv_irc
-  assign cs_irc_hold = irc_whole && cs_out_match;
 
   // whitening store writes land only with a beat that is written to the same bank
   wire cs_out_written = cs_out_accept && cs_out_match;
@@ -319,7 +334,7 @@ module slv_chan_store (
   // noise reciprocal, at the admission of a packet's first beat
   wire cs_nrec_go = cs_accept && cs_user_sop && cs_match && !(cs_user_tile > LAST_TILE);
 
-  wire                  cs_nrec_valid;
+  wire cs_nrec_valid;
   wire [SLV_NREC_W-1:0] cs_nrec_value;
   wire [NREC_TAG_W-1:0] cs_nrec_tag;
 

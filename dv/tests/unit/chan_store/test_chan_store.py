@@ -34,6 +34,7 @@ SEED_CHAN_HOLD_DROPPED = 3324
 SEED_CHAN_HOLD_PAST_END = 3325
 SEED_CHAN_HOLD_RETAG_SAME = 3326
 SEED_CHAN_HOLD_SAME_SLOT = 3327
+SEED_CHAN_RETAG_SPLITS_PRB = 3328
 
 # nearest even period in picoseconds, the clock generator needs equal halves
 CLOCK_PS = 2714
@@ -82,8 +83,10 @@ class ChanBench:
         self.due = False
         self.due_cycle = None
         self.due_after = None
+        self.pulse_after = None
         self.commits = []
         self.due_states = []
+        self.retag_states = []
         self.ws_writes = []
         self.misplaced = 0
         self.irc_mode = False
@@ -179,6 +182,8 @@ class ChanBench:
             await ReadOnly()
             if first_due:
                 self.due_states.append(self.irc_state())
+            if retag:
+                self.retag_states.append(self.irc_state())
 
             # tready rule and accepted beats
             if int(dut.s_ch_tvalid.value):
@@ -206,6 +211,9 @@ class ChanBench:
                     if self.due_after is not None and len(self.accepted) == self.due_after:
                         self.pulse = "commit"
                         self.due_after = None
+                    if self.pulse_after is not None and len(self.accepted) == self.pulse_after[0]:
+                        self.pulse = self.pulse_after[1]
+                        self.pulse_after = None
             if commit:
                 self.log.append(("commit",))
                 if not self.commit_keeps_slot:
@@ -865,13 +873,10 @@ async def hold_abandon_rest_not_late(dut):
     assert bench.misplaced == 1, f"{bench.misplaced} dropped PRBs, PRB 1 only expected"
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def hold_retag_same_number(dut):
     """A replacing capture with the same slot number also retags the write bank, whose estimates were meant for
-    the replaced table, so the PRB admitted before it must not hold the commit or become valid.
-
-    Known issue: the write side judges the drained PRB by its slot tag alone, which the same number still
-    matches, so the PRB keeps holding the commit and is written into the cleared bank."""
+    the replaced table, so the PRB admitted before it must not hold the commit or become valid."""
     bench = ChanBench(dut, SEED_CHAN_HOLD_RETAG_SAME)
     await bench.start()
     _, _, capture, (due, commit), writes, late = await replace_during_hold(bench, "replace_same")
@@ -879,6 +884,47 @@ async def hold_retag_same_number(dut):
     assert not writes, f"whitening writes {writes} after the retag"
     assert commit == capture + 1, f"capture in {capture}, commit in {commit} (due from {due})"
     assert late == 1
+
+
+@cocotb.test()
+async def retag_same_number_splits_prb(dut):
+    """A replacing capture with the same slot number and no commit due, after a given number of beats of a
+    three-PRB packet: only the PRBs whose fourteen beats all come after the retag are written. A PRB split by
+    the retag is dropped, and a whole PRB still in the drain is not written into the cleared bank."""
+    bench = ChanBench(dut, SEED_CHAN_RETAG_SPLITS_PRB)
+    await bench.start()
+    bench.irc_mode = True
+    alloc, nvar = 7, 0x0600
+    splits = [PRB_BEATS - 3, PRB_BEATS, PRB_BEATS + 1, PRB_BEATS + spec.SLV_COV_BEATS + 6, 2 * PRB_BEATS - 1]
+    for case, split in enumerate(splits):
+        first_tile = 30 + 12 * case
+        first_prb = first_tile // TILES_PER_PRB
+        prbs = [IrcPrb(bench.rng, nvar, alloc) for _ in range(3)]
+        beats = irc_beats(prbs, alloc, first_tile, nvar, bench.wr_slot)
+        writes_before = len(bench.ws_writes)
+        misplaced_before = bench.misplaced
+        late_before = bench.late_pulses
+        bench.source.set_pause_generator(iter(lambda: False, None))
+        bench.pulse_after = (len(bench.accepted) + split, "replace_same")
+        await bench.send(beats)
+        await bench.source.wait()
+        await bench.cycles(4 * IRC_INC["SLV_IRC_PRB_CYCLES"])
+        assert bench.pulse_after is None, "the retag was not raised"
+        capture = bench.captures[-1]
+
+        after = [index for index in range(3) if index * PRB_BEATS >= split]
+        writes = [(prb, entry) for cycle, prb, entry in bench.ws_writes[writes_before:] if cycle > capture]
+        assert writes == [(first_prb + index, prbs[index].entry) for index in after], f"whitening writes, split {split}"
+        assert bench.misplaced - misplaced_before == int(split % PRB_BEATS != 0), f"dropped PRBs, split {split}"
+        assert bench.late_pulses == late_before
+        await bench.commit()
+        await bench.wait_commit(case + 1)
+        due, commit = bench.commits[-1]
+        assert commit == due, f"commit held from {due} to {commit} with no whole PRB left, split {split}"
+        await bench.check_tiles({first_tile + TILES_PER_PRB * index + offset: prbs[index].whitened[offset]
+                                 for index in after for offset in range(TILES_PER_PRB)})
+    dut._log.info("covariance unit at the retags: %s", bench.retag_states)
+    assert "waiting for the factorization" in bench.retag_states or "in the drain" in bench.retag_states
 
 
 def test_chan_store():
