@@ -10,6 +10,7 @@ module slv_chan_store_chk (
     tm_commit_due,
     tm_commit,
     tm_wr_retag,
+    tm_wr_slot,
     cs_irc_hold,
     cs_act_bank_q,
     cs_wr_s1,
@@ -30,6 +31,7 @@ module slv_chan_store_chk (
     cs_ws_clr_en,
     cs_out_match,
     irc_whole,
+    irc_drain_slot,
     irc_ws_wr_en
 );
 
@@ -41,6 +43,7 @@ module slv_chan_store_chk (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam WAIT_W = 8;
+  localparam EPOCH_W = 8;
 
   input wire clk;
   input wire rst_n;
@@ -53,6 +56,7 @@ module slv_chan_store_chk (
   input wire tm_commit_due;
   input wire tm_commit;
   input wire tm_wr_retag;
+  input wire [SLV_SLOT_W-1:0] tm_wr_slot;
   input wire cs_irc_hold;
   input wire [SLV_BANK_W-1:0] cs_act_bank_q;
   input wire cs_wr_s1;
@@ -73,6 +77,7 @@ module slv_chan_store_chk (
   input wire cs_ws_clr_en;
   input wire cs_out_match;
   input wire irc_whole;
+  input wire [SLV_SLOT_W-1:0] irc_drain_slot;
   input wire irc_ws_wr_en;
 
   // checks start one edge after the first reset ends
@@ -100,15 +105,41 @@ module slv_chan_store_chk (
   assert property (@(posedge clk) disable iff (!chk_released)
       !port_en || tm_commit_due || tm_wr_retag |-> !s_ch_tready);
 
-  // commit hold
+  // no beat is taken while the commit is due
+  a_due_no_beat :
+  assert property (@(posedge clk) disable iff (!chk_released)
+      s_ch_tvalid && s_ch_tready |-> !tm_commit_due);
+
+  // hold formed here from the drain record and a count of the commits and retags since the
+  // whole prb entered the drain
+  reg [EPOCH_W-1:0] bank_epoch_q;
+  reg [EPOCH_W-1:0] whole_epoch_q;
+  reg               whole_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_epoch_q <= {EPOCH_W{1'b0}};
+      whole_q      <= 1'b0;
+    end else begin
+      if (tm_commit || tm_wr_retag) begin
+        bank_epoch_q <= bank_epoch_q + 1'b1;
+      end
+      whole_q <= irc_whole;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (irc_whole && !whole_q) begin
+      whole_epoch_q <= bank_epoch_q;
+    end
+  end
+
+  wire whole_same_epoch = !whole_q || (whole_epoch_q == bank_epoch_q);
+  wire whole_claim = irc_whole && whole_same_epoch && (irc_drain_slot == tm_wr_slot);
+
   a_commit_due :
   assert property (@(posedge clk) disable iff (!chk_released)
-      tm_commit == (tm_commit_due && !cs_irc_hold));
-
-  // no prb becomes whole while the commit waits, so only prbs taken before it was due hold it
-  a_hold_no_new_prb :
-  assert property (@(posedge clk) disable iff (!chk_released)
-      tm_commit_due && !tm_commit |=> !tm_commit_due || !irc_whole || $past(irc_whole));
+      tm_commit == (tm_commit_due && !whole_claim));
 
   reg [WAIT_W-1:0] due_wait_q;
 
@@ -126,31 +157,13 @@ module slv_chan_store_chk (
   assert property (@(posedge clk) disable iff (!chk_released)
       tm_commit_due && !tm_commit |-> due_wait_q < SLV_IRC_COMMIT_HOLD_MAX);
 
-  // a prb taken whole for the write bank reaches the whitening store unless a retag came after
-  // it, so no commit falls between its last beat and its write
-  reg whole_q;
-  reg whole_match_q;
-  reg whole_retag_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      whole_q       <= 1'b0;
-      whole_match_q <= 1'b0;
-      whole_retag_q <= 1'b0;
-    end else begin
-      whole_q <= irc_whole;
-      if (irc_whole && !whole_q) begin
-        whole_match_q <= cs_out_match;
-        whole_retag_q <= tm_wr_retag;
-      end else if (tm_wr_retag) begin
-        whole_retag_q <= 1'b1;
-      end
-    end
-  end
-
+  // a whole prb reaches the whitening store exactly when its claim on the write bank holds
   a_ws_write_kept :
   assert property (@(posedge clk) disable iff (!chk_released)
-      irc_ws_wr_en && whole_q && whole_match_q && !whole_retag_q |-> cs_ws_wr_en);
+      irc_ws_wr_en && whole_claim |-> cs_ws_wr_en);
+
+  a_ws_write_claimed :
+  assert property (@(posedge clk) disable iff (!chk_released) cs_ws_wr_en |-> whole_claim);
 
   // writes reach the write bank only
   a_write_bank :
@@ -161,8 +174,7 @@ module slv_chan_store_chk (
 
   // reciprocal ready three cycles after the packet start
   a_nrec_latency :
-  assert property (@(posedge clk) disable iff (!chk_released)
-      cs_nrec_go |-> ##3 cs_nrec_valid);
+  assert property (@(posedge clk) disable iff (!chk_released) cs_nrec_go |-> ##3 cs_nrec_valid);
 
   // covariance unit output held until taken
   a_irc_out_hold :

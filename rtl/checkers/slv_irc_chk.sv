@@ -251,6 +251,10 @@ module slv_irc_chk (
   a_abandon_dropped :
   assert property (@(posedge clk) disable iff (!chk_released) irc_close && abandoned_q |-> irc_close_bad);
 
+  // a prb closes only into an empty drain, so at most one whole prb is inside the unit
+  a_close_drain_free :
+  assert property (@(posedge clk) disable iff (!chk_released) irc_close |-> !irc_drain_q);
+
   // a prb closes with at most twelve beats in the drain
   a_beats_range :
   assert property (@(posedge clk) disable iff (!chk_released) irc_beats_q < PRB_BEATS);
