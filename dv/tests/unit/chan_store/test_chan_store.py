@@ -93,6 +93,7 @@ class ChanBench:
         self.expected_tiles = None
         self.captures = []
         self.commit_keeps_slot = False
+        self.rule_error = None
         self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_ch"), dut.clk, dut.rst_n,
                                       reset_active_level=False)
         self.source.log.setLevel(logging.WARNING)
@@ -127,6 +128,8 @@ class ChanBench:
         dut = self.dut
         while True:
             await RisingEdge(dut.clk)
+            # a broken tready rule is raised after the edge, so that the checker reports the same cycle first
+            assert self.rule_error is None, self.rule_error
             self.cycle += 1
             cycle = self.cycle
             dut.port_en.value = self.port_en
@@ -194,10 +197,10 @@ class ChanBench:
                 expect_ready = self.port_en and not due_now and not retag and not waits
                 tready = int(dut.s_ch_tready.value)
                 # the covariance unit may hold beats back on top of the rule
-                if self.irc_mode:
-                    assert not tready or expect_ready, f"beat taken against the tready rule at cycle {cycle}"
-                else:
-                    assert tready == int(bool(expect_ready)), f"tready rule broken at cycle {cycle}"
+                if self.irc_mode and tready and not expect_ready:
+                    self.rule_error = f"beat taken against the tready rule at cycle {cycle}"
+                elif not self.irc_mode and tready != int(bool(expect_ready)):
+                    self.rule_error = f"tready rule broken at cycle {cycle}"
                 if tready:
                     if in_packet:
                         self.in_packet = not int(dut.s_ch_tlast.value)

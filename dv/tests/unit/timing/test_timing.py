@@ -139,16 +139,22 @@ class TimingBench:
         self.drive(slot_strobe, symbol_strobe, slot_load, slot_value, commit_ok, hold, ts_sym)
         await Timer(1, "ns")
         expected = model.outputs(commit_ok, hold, ts_sym)
+        errors = []
         for name, value in expected.items():
             if value is None:
                 continue
             got = int(getattr(dut, name).value)
-            assert got == value, f"{name} = {got:#x}, expected {value:#x} at cycle {self.cycles}"
+            if got != value:
+                errors.append(f"{name} = {got:#x}, expected {value:#x} at cycle {self.cycles}")
         retag = model.edge(slot_strobe, symbol_strobe, self.time, slot_load, slot_value, commit_ok, hold)
-        assert int(dut.tm_wr_retag.value) == retag, f"tm_wr_retag at cycle {self.cycles}"
+        if int(dut.tm_wr_retag.value) != retag:
+            errors.append(f"tm_wr_retag at cycle {self.cycles}")
         for name in self.counts:
             self.counts[name] += int(getattr(dut, name).value)
+
+        # a mismatch is raised after the edge, so that the checker reports the same cycle first
         await RisingEdge(dut.clk)
+        assert not errors, "; ".join(errors)
         self.time += random.randrange(1, 40)
         self.cycles += 1
 
