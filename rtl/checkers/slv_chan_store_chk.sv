@@ -101,14 +101,14 @@ module slv_chan_store_chk (
       s_ch_tlast
   ));
 
-  a_ch_guard :
-  assert property (@(posedge clk) disable iff (!chk_released)
-      !port_en || tm_commit_due || tm_wr_retag |-> !s_ch_tready);
-
-  // no beat is taken while the commit is due
+  // no beat while the commit is due, the rule that the hold relies on and the guard below implies
   a_due_no_beat :
   assert property (@(posedge clk) disable iff (!chk_released)
       s_ch_tvalid && s_ch_tready |-> !tm_commit_due);
+
+  a_ch_guard :
+  assert property (@(posedge clk) disable iff (!chk_released)
+      !port_en || tm_commit_due || tm_wr_retag |-> !s_ch_tready);
 
   // hold formed here from the drain record and a count of the commits and retags since the
   // whole prb entered the drain
