@@ -37,7 +37,8 @@ Write path
 
 Every beat of a packet is judged by the difference of its TUSER slot tag and
 ``tm_wr_slot``, modulo 256. Beats outside a packet are accepted and dropped
-whatever their tag, so they never wait.
+whatever their tag, so their tag never makes them wait, but they wait like any
+other beat while TREADY is low for one of the reasons listed below.
 
 .. list-table::
    :header-rows: 1
@@ -66,9 +67,11 @@ retag can therefore never become valid. Writes go to the write bank only and
 reads to the active bank only, so the single-port macros never see both in one
 cycle.
 
-TREADY is low while ``port_en`` is low, in the cycles of ``tm_commit`` and
-``tm_wr_retag``, and for a waiting beat of a packet. It depends on TUSER and never on
-TDATA.
+TREADY is low while ``port_en`` is low, in every cycle in which the commit is
+due (``tm_commit_due``, which includes the commit cycle), in the cycle of
+``tm_wr_retag``, for a waiting beat of a packet and while ``slv_irc`` cannot
+take the beat (section Covariance unit). It depends on TUSER, TLAST and
+``tm_commit_due``, and never on TDATA or TVALID.
 
 Covariance unit
 ---------------
@@ -83,39 +86,54 @@ cannot take a beat.
 
 The write path frames the beats that leave ``slv_irc`` (start flag, tile
 index and TLAST from its output TUSER) and judges the slot tag of each of them
-again against ``tm_wr_slot`` of the cycle in which it leaves. A beat whose tag
-no longer matches, because a retag, or a commit after its PRB was abandoned,
-came between its admission and its output, is not written, and its tile stays
-invalid. A beat with
-``irc_out_keep`` low counts in the tile sequence but is not written either.
-The output is taken in every cycle but those of ``tm_commit`` and
-``tm_wr_retag`` and while ``port_en`` is low.
+again against ``tm_wr_slot`` of the cycle in which it leaves. A beat is not
+written, and its tile stays invalid, when its tag no longer matches or when it
+belongs to a PRB whose claim on the write bank a commit or retag has ended
+(section Commit hold). A beat with ``irc_out_keep`` low counts in the tile
+sequence but is not written either. The output is taken in every cycle but
+those of ``tm_commit`` and ``tm_wr_retag`` and while ``port_en`` is low.
 
 A whitening store write or valid-bit clear from ``slv_irc`` is passed on only
-in the cycle of an output beat whose slot tag matches, so the entry lands in
-the bank that the packet's tiles are written to. No write or clear reaches the
-store in a commit cycle.
+in the cycle of an output beat that is written, so the entry lands in the bank
+that the packet's tiles are written to. No write or clear reaches the store in
+a commit or retag cycle.
 
 Commit hold
 -----------
 
-The commit is due (``tm_commit_due``) in every cycle in which a table is
-pending, ``ing_commit_ok`` is high and ``tm_capture`` is low, which is the
-timing controller's commit condition without the hold. TREADY is low in every
+The timing controller forms the commit's due term (``tm_commit_due``) and
+holds the commit itself while ``cs_irc_hold`` is high. TREADY is low in every
 cycle in which the commit is due, so no channel beat is taken from the cycle
 in which it becomes due up to and including the commit cycle. The output of
 ``slv_irc`` is still taken while the commit is due and held.
 
-The commit is held (``cs_irc_hold``, which masks ``ing_commit_ok`` at the top
-level) while ``slv_irc`` holds a PRB that it took whole, with both covariance
-beats and all twelve tile beats, that is good, lies below PRB 273 and is
-tagged for the write bank (``irc_whole`` and the slot tag of its output
-beats). Because no beat is taken once the commit is due, only the PRB that was
-completed before can raise the hold, and ``slv_irc`` holds at most one such
-PRB. The hold ends with the handshake of the PRB's twelfth output beat, which
-also writes its whitening entry. The PRB's second half and valid bit are
-written in the next cycle, into the bank that was the write bank before, so
-the commit can take place in that cycle.
+Each PRB that ``slv_irc`` takes has a claim on the write bank from its first
+beat until its last output beat. Every commit and every retag ends the claims
+of the PRBs inside ``slv_irc``, whatever the new slot number:
+
+* The PRB being taken is abandoned (``irc_abandon`` is ``tm_commit`` or
+  ``tm_wr_retag``). It leaves ``slv_irc`` as a dropped PRB, so none of its
+  tiles becomes valid and its whitening entry is not written, whatever
+  arrives for it later.
+* A whole PRB in the drain keeps its place but is marked
+  (``cs_claim_lost_q``) until it has left. Its beats and its whitening entry
+  are not written, and it does not hold the commit.
+
+The slot tag alone cannot tell that a claim has ended, because a replacing
+capture keeps the slot number when SLOT_NEXT was loaded with the pending
+slot's number, and such a retag still clears the bank.
+
+The commit is held (``cs_irc_hold``) while ``slv_irc`` holds a PRB whose
+claim stands and that it took whole, with both covariance beats and all
+twelve tile beats, that is good and lies below PRB 273 (``irc_whole``), and
+whose drain record is tagged for the write bank (``irc_drain_slot`` equal to
+``tm_wr_slot``). The hold is formed from registers only, so no path runs from
+the channel stream's TUSER to the commit. Because no beat is taken once the
+commit is due, and a PRB closes only into an empty drain, ``slv_irc`` holds
+at most one such PRB. The hold ends with the handshake of the PRB's twelfth
+output beat, which also writes its whitening entry. The PRB's second half and
+valid bit are written in the next cycle, into the bank that was the write
+bank before, so the commit can take place in that cycle.
 
 .. list-table:: Commit timing with ``ing_commit_ok`` high from the slot strobe on
    :header-rows: 1
@@ -134,32 +152,30 @@ the commit can take place in that cycle.
      - the cycle after the handshake of its twelfth output beat
 
 The commit takes place at most ``SLV_IRC_COMMIT_HOLD_MAX`` cycles after it
-became due, a bound that the specification states. The longest hold is that of a PRB whose twelfth tile beat is
-taken in the cycle before the commit becomes due, eleven cycles after its
-factorization started, and lasts 62 cycles. A plain packet never raises the
-hold, so plain commits keep their timing. A held commit counts as deferred
-(``tm_deferred``).
+became due, a bound that the specification states. The longest hold is that
+of a PRB whose twelfth tile beat is taken in the cycle before the commit
+becomes due, eleven cycles after its factorization started, and lasts 62
+cycles. A plain packet never raises the hold, so plain commits keep their
+timing. A held commit counts as deferred (``tm_deferred``).
 
-A PRB of which only part was taken when the commit became due is abandoned.
-The commit (``irc_abandon``) marks it dropped inside ``slv_irc``, so none of
-its tiles becomes valid and its whitening entry stays invalid, whatever
-arrives for it later. It leaves ``slv_irc`` as a dropped PRB when the next
-packet starts and then pulses ``cs_ev_cov_misplaced`` once. The rest of its
-packet carries the tag of the slot that is now active and is late. It is
-accepted, dropped and counted once per packet (``cs_ev_late_chan``), and the
-tiles of its PRBs stay invalid, so the ingest erases them. A retag is handled
-as before. A PRB whose tag no longer matches the write bank after a retag does
-not hold the commit, and its beats are not written.
+A PRB of which only part was taken when the commit became due is abandoned by
+the commit. It leaves ``slv_irc`` as a dropped PRB when the next packet
+starts and then pulses ``cs_ev_cov_misplaced`` once. The rest of its packet
+carries the tag of the slot that is now active and is late. It is accepted,
+dropped and counted once per packet (``cs_ev_late_chan``), and the tiles of
+its PRBs stay invalid, so the ingest erases them.
 
 While a whole PRB is in the drain, ``slv_irc`` keeps taking the next PRB's
 covariance beats and its tile beats up to the eleventh, so a commit that
 becomes due during a hold usually abandons that next PRB as well.
 
 A slot strobe that replaces the pending table while the commit is held ends
-the hold, because its retag leaves no PRB tagged for the write bank. The
-commit is not due in the capture cycle and takes place in the next cycle,
-within ``SLV_IRC_COMMIT_HOLD_MAX`` cycles of the cycle in which the replaced
-table's commit became due.
+the hold, because its retag ends the claim of the whole PRB. The commit is
+not due in the capture cycle and takes place in the next cycle, within
+``SLV_IRC_COMMIT_HOLD_MAX`` cycles of the cycle in which the replaced table's
+commit became due. A retag outside a hold drops the PRB that it splits and
+the whole PRB in the drain in the same way, and the PRBs whose beats all come
+after it are written.
 
 Whitening store
 ---------------
@@ -347,7 +363,7 @@ Interface
    * - ``tm_commit_due``
      - in
      - 1
-     - the commit is due, TREADY low
+     - the commit is due, from the timing controller, TREADY low
    * - ``ing_cs_tile``, ``ing_cs_alloc``
      - in
      - 10, 4
@@ -387,7 +403,8 @@ Interface
    * - ``cs_irc_hold``
      - out
      - 1
-     - a whole PRB for the write bank is inside ``slv_irc``, the commit waits
+     - a whole PRB inside ``slv_irc`` still claims the write bank, the commit
+       waits
    * - ``cs_act_bank``, ``cs_wr_bank``
      - out
      - ``SLV_BANK_W``
@@ -432,11 +449,14 @@ The checker ``rtl/checkers/slv_chan_store_chk.sv`` asserts the AXI-Stream hold
 rule, TREADY low without ``port_en``, while the commit is due and during a
 retag, writes only to the write bank and below tile 819, the reciprocal three
 cycles after an accepted start beat, and that a valid bit rises only with the
-write of that tile's second half in that bank. For the commit hold it asserts
-that the commit falls exactly when it is due and not held, that no PRB becomes
-whole while the commit waits, that the commit comes within the bound, and
-that a whole PRB tagged for the write bank always reaches the whitening store
-unless a retag came after it. The whitening store's
+write of that tile's second half in that bank. For the commit hold it forms
+the hold itself, from ``irc_whole``, the drain record's slot tag and a count
+of the commits and retags since the whole PRB entered the drain. It asserts
+that no beat is taken while the commit is due, that the commit falls exactly
+when it is due and that hold is low, that the commit comes within the bound,
+and that the whitening store is written for a whole PRB exactly when its
+claim on the write bank stands. The covariance unit's checker asserts that a
+PRB closes only into an empty drain. The whitening store's
 checker asserts that its bank roles differ and change only with its swap, the
 write bank becoming the active bank. It also asserts that no write or clear
 falls in a swap or retag cycle, that a valid bit rises only with a write of
@@ -454,7 +474,9 @@ and every valid tile is read back to back with ``cs_h`` compared in cycle
 ``t+2``. Every commit of the plain tests must fall in the cycle in which it
 became due.
 
-The tests of the commit hold send IRC packets and make the commit due after a
+The testbench raises a broken TREADY rule after the clock edge, so that a
+bound checker that sees the same cycle reports it first. The tests of the
+commit hold send IRC packets and make the commit due after a
 given number of accepted beats. The expected values come from
 ``dv/model/irc_model.py`` and the rule of section Commit hold: the PRBs whose
 fourteen beats were all taken before the due cycle are written with the
@@ -515,7 +537,7 @@ abandoned PRB one dropped-PRB event when the next packet starts.
      - pass, longest hold 62 cycles after 14 beats
    * - ``hold_random_pauses``
      - twelve packets of 1 to 7 PRBs with 40% pauses, commit due at random
-     - pass, longest hold 51 cycles
+     - pass, longest hold 59 cycles
    * - ``hold_dropped_prb_in_drain``
      - commit due right after a PRB taken whole but dropped for a wrong tile
        field, while it waits for its factorization
@@ -531,9 +553,15 @@ abandoned PRB one dropped-PRB event when the next packet starts.
        packet interrupted after the pair of its second PRB is written
      - pass, that PRB dropped, the two after it written
    * - ``hold_retag_same_number``
-     - the same with a replacing capture that keeps the slot number
-     - fails, expected: the held PRB keeps holding the commit and its tiles
-       become valid in the cleared bank
+     - a capture that replaces the pending table and keeps its slot number,
+       10 cycles into a hold
+     - pass, commit in the cycle after the capture, the held PRB not written
+   * - ``retag_same_number_splits_prb``
+     - the same capture with no commit due, after 11, 14, 15, 22 and 27 beats
+       of a 3-PRB packet, reaching a PRB waiting for its factorization and
+       one being emitted
+     - pass, only the PRBs whose beats all follow the capture written, one
+       dropped PRB per split
    * - ``nrec_sweep``
      - all 65,536 variances through ``slv_nrec`` one per cycle against the
        model
@@ -542,6 +570,43 @@ abandoned PRB one dropped-PRB event when the next packet starts.
      - the model against the floating-point reciprocal, below one unit in the
        last place for every code
      - pass
+
+``test_hold_planted.py`` plants one fault for each assertion of the commit
+hold in a copy of ``rtl/`` and runs a unit test on the copy, which must stop
+in that assertion. The guard of the channel stream (TREADY low while the
+commit is due) implies the rule that no beat is taken then, and the simulator
+names only the first failure, so the copy for that fault also takes the due
+term out of the guard.
+
+.. list-table:: Planted faults (``cd dv && python3 -m pytest -q tests/unit/chan_store/test_hold_planted.py``)
+   :header-rows: 1
+
+   * - Fault
+     - Test run on the copy
+     - Stopped by
+   * - TREADY ignores the due term
+     - ``test_chan_store``
+     - ``a_due_no_beat``
+   * - the hold judged by the slot tag alone
+     - ``test_chan_store``
+     - ``a_commit_due``
+   * - a drained PRB written after a retag
+     - ``test_chan_store``
+     - ``a_ws_write_claimed``
+   * - no drained PRB ever written
+     - ``test_chan_store``
+     - ``a_ws_write_kept``
+   * - a cut closes a PRB into a full drain
+     - ``test_irc[framing_sop_in_covariance_run]``
+     - ``a_close_drain_free``
+   * - the due term high in the capture cycle
+     - ``test_timing``
+     - ``a_due_when_allowed``
+   * - the commit ignores the hold
+     - ``test_timing``
+     - ``a_commit_when_allowed``
+
+All seven stopped in the named assertion.
 
 The whitening store has a testbench of its own
 (``dv/tests/unit/irc_store/test_irc_store.py``), which drives
