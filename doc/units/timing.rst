@@ -17,18 +17,19 @@ sampled high. At the end of that cycle the pending table exists
 advances by one, modulo 256. If a table was already pending, the newer one
 replaces it and ``tm_ev_slot_skipped`` is high in the capture cycle.
 
-``tm_commit`` is high in every cycle in which a table is pending,
-``ing_commit_ok`` is high and ``tm_capture`` is low. It is combinational from
-``ing_commit_ok``. At the end of the commit cycle the pending slot becomes the
+The commit is due (``tm_commit_due``) in every cycle in which a table is
+pending, ``ing_commit_ok`` is high and ``tm_capture`` is low. ``tm_commit`` is
+high in every cycle in which the commit is due and the channel store's hold
+(``cs_irc_hold``) is low. Both are combinational from ``ing_commit_ok``, and
+``tm_commit`` also from ``cs_irc_hold``, which the channel store forms from
+registers. At the end of the commit cycle the pending slot becomes the
 active slot (``tm_act_slot``), ``tm_act_valid`` is set for good and the
 pending table is gone. ``tm_deferred`` is set at the end of any cycle in which
-a table is pending and ``ing_commit_ok`` is low, and is cleared by the commit.
+a table is pending and ``ing_commit_ok`` is low or the hold is high, so a held
+commit counts as deferred, and it is cleared by the commit.
 
-At the top level, ``ing_commit_ok`` is the ingest's commit window masked by
-the channel store's commit hold (``cs_irc_hold``), so a held commit counts as
-deferred. The same condition without the hold makes the commit due, and the
-channel stream takes no beat while it is due. The channel store chapter,
-section Commit hold, gives the cycles.
+The channel store takes ``tm_commit_due`` and takes no channel beat while it
+is high. Its chapter, section Commit hold, gives the cycles of the hold.
 
 ``host_slot_load`` loads ``tm_slot_next`` at the end of the cycle in which it
 is high. In a capture cycle the load comes after the capture, so the captured
@@ -153,6 +154,10 @@ Interface
      - out
      - 1
      - table capture and commit pulses
+   * - ``tm_commit_due``
+     - out
+     - 1
+     - the commit is due, before the hold
    * - ``tm_pend_valid``, ``tm_act_valid``, ``tm_deferred``
      - out
      - 1
@@ -165,6 +170,10 @@ Interface
      - in
      - 1
      - the ingest allows the slot to change now
+   * - ``cs_irc_hold``
+     - in
+     - 1
+     - the channel store holds the commit
    * - ``tm_strobe_seen``
      - out
      - 14
@@ -196,11 +205,13 @@ Verification
 The testbench (``dv/tests/unit/timing/test_timing.py``) drives ``slv_timing``
 alone and compares every output with a cycle model of the rules above in every
 cycle, including ``tm_ts``, ``tm_cycle`` and ``tm_cycle_ts`` at a random or
-swept index. The checker
+swept index. A mismatch is raised after the clock edge, so that the checker
+reports the same cycle first. The checker
 ``slv_timing_chk`` is bound in every run. It checks that the strobes and the
 load are one-cycle pulses, that ``tm_capture`` follows ``slot_strobe``, that
-``tm_commit`` is exactly the pending, allowed and not-capturing condition and
-never meets ``tm_capture``, that the commit empties the pending table, that
+``tm_commit_due`` is exactly the pending, allowed and not-capturing condition,
+that ``tm_commit`` is that condition without the hold and never meets
+``tm_capture``, that the commit empties the pending table, that
 ``tm_act_valid`` never falls, that ``tm_strobe_seen`` is all ones while a table
 is pending, that every change of ``tm_wr_slot`` outside a commit was
 announced by ``tm_wr_retag``, that ``tm_cycle`` counts by one, that the stamp of
@@ -224,9 +235,13 @@ in a strobe cycle.
      - two strobes before a commit, loads with and without a pending table, in
        capture and commit cycles, slot number wrap
      - pass
-   * - ``timing_random_soak``
-     - 20,000 cycles of random strobes, loads and ``ing_commit_ok``
+   * - ``timing_commit_hold``
+     - a due commit held for five cycles and counted as deferred, a slot
+       strobe that replaces a held table, the hold without a due commit
      - pass
+   * - ``timing_random_soak``
+     - 20,000 cycles of random strobes, loads, ``ing_commit_ok`` and hold
+     - pass, 621 cycles due and held
    * - ``timing_reset_mid_slot``
      - reset with a table pending, strobes right after it, cycle stamps back to
        0
