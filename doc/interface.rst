@@ -209,6 +209,12 @@ A beat is written, held or dropped according to its slot tag, as the
 specification's section Channel store describes. After reset, beats are
 dropped until a beat with ``sop`` set.
 
+TREADY never depends on TDATA or TVALID. It depends on TUSER and TLAST, and
+through the commit condition (section Slot boundary) on TVALID and TUSER of
+the RE stream, as it did before the commit hold: the waiting first beat of
+symbol 0 makes the commit due in the cycle in which it is offered, and
+channel TREADY is low in that cycle.
+
 A source that drives ``cov`` and ``cexp`` to zero sends plain packets, which
 are processed as in earlier releases.
 
@@ -282,10 +288,18 @@ and including the commit cycle, channel TREADY is low.
 
 The commit is held only while the covariance unit still holds PRBs of an IRC
 packet that it took whole (both covariance beats and all twelve tile beats
-accepted at the port) before the commit became due, until each of them has
-been written into the write bank of the channel store and of the whitening
-store. The commit takes place at most ``SLV_IRC_COMMIT_HOLD_MAX`` cycles
-after it became due (specification, section Channel store). A plain packet never holds the commit.
+accepted at the port) before the commit became due, that are good and lie
+below PRB 273, until each of them has been written into the write bank of the
+channel store and of the whitening store. The commit takes place at most
+``SLV_IRC_COMMIT_HOLD_MAX`` cycles after it became due (specification, section
+Channel store). A plain packet never holds the commit.
+
+The hold delays the start of symbol 0, whose first beat is taken in the cycle
+after the commit at the earliest. When the commit becomes due two cycles
+after the slot strobe, as above, the hold can keep the first beat of symbol 0
+waiting at the RE port until ``3 + SLV_IRC_COMMIT_HOLD_MAX`` = 67 cycles after
+the strobe. IN_DEADLINE must allow this, or the hold raises late-input events
+for symbol 0.
 
 A PRB of which only part was taken when the commit became due is abandoned.
 None of its tiles becomes valid and its whitening entry stays invalid, so its
@@ -294,6 +308,12 @@ packet that arrive after the commit carry the tag of the slot that is now
 active. They are late, so they are accepted, dropped and counted with one
 event per packet, and the tiles of their PRBs are erased and counted as
 erased tiles.
+
+A slot strobe that comes while a table is pending replaces it and retags the
+write bank, even when the slot number stays the same. A retag ends the hold,
+drops the PRB whose beats it splits and keeps every PRB that the covariance
+unit holds at that cycle from being written, so only the PRBs whose beats all
+follow the retag become valid.
 
 LLR stream
 ----------
