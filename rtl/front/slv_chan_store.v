@@ -204,7 +204,7 @@ module slv_chan_store (
     end
   end
 
-  // commit hold from the drain record only, so no input port reaches the commit
+  // commit hold from the drain record, so the channel tuser never reaches the commit
   assign cs_irc_hold = irc_whole && !cs_claim_lost_q && (irc_drain_slot == tm_wr_slot);
 
   // write side framing, the slot tag judged again
