@@ -150,14 +150,10 @@ measured on the real-valued QR engine (`doc/acceptance.rst`).
 | The top-level tests run on the netlist only as replays of their recordings on the RTL, which never stall the LLR stream (`make gatesim`) | Through VPI the simulator takes about ten times the memory of a plain testbench, more than the 24 GB of the machine for this netlist |
 | Bits 0 to 3 of the soft-output LLR register never reach a port byte, so a fault on them cannot be caught at the LLR port (`make gatesim`, planted faults in `tools/README.rst`) | The port byte is clamp((x + 16) >>> 5) of the 13-bit LLR x, which drops them. No LLR of the three replays depends on them, faults on bits 0 and 3 passed every replay and a fault on bit 4 failed all three. The registers of these bits cost area for nothing |
 | `irc_accuracy_64qam` and `irc_accuracy_256qam` fail and are marked as expected failures: with interference 30 dB above the noise at the highest SNR, the raw BER is 1.318 times the whitened K=64 search's at 64-QAM and 27 dB (58 against 44 errors) and 1.275 times at 256-QAM and 33 dB (51 against 40 errors) (`make test`, `test_accept_irc.py`) | On ten times the test's sample the design gives 1.11 and 1.13 (`make irc-accuracy-study`), and two of the ten draws of the test's size exceed 1.25 at each point, so the misses are the spread of a sample of about 40 reference errors. Fixed-point against floating-point whitening is 1.02 and 1.00 there, and the floating-point K=10 search 1.00 and 1.04 (Covariance unit chapter, section Accuracy study). No word length was changed |
-| A covariance packet that is still arriving at the slot boundary defers the commit, and with it symbol 0, until its last beat has left the covariance unit or the unit has moved none of its beats for 80 cycles, so a long packet in progress can hold the commit for the rest of the packet | The hold keeps the last PRBs of a packet that arrived before the boundary from being dropped as late while they are still being whitened. It is not bounded to the unit's drain, and the top-level model does not model it, so the tests keep slot strobes away from covariance packets |
-| A capture that replaces a held table with the same slot number leaves the PRB that holds the commit in the write bank: it keeps holding the commit, and its tiles and whitening entry become valid after the retag cleared the bank, though they were taken for the replaced table (`hold_retag_same_number`, an expected failure of `make test`) | The write side judges a PRB leaving the covariance unit by its slot tag alone, which the same number still matches |
 | The top-level model commits a table at its slot strobe and swaps the banks in the due cycle, so it does not see a held table replaced by a slot strobe that comes during the hold, which the design counts as a skipped slot (`test_model_hold_second_strobe_replaces_held_table`, an expected failure of `make test`) | The model has no figure for the length of the hold |
 | The top-level model moves on to the next PRB when a commit abandons one, so when the rest of the interrupted packet is not late (SLOT_NEXT loaded with the pending slot's number) it takes the abandoned PRB's tile beats for the next PRB and loses that PRB, which the design writes (`test_model_hold_abandoned_prb_rest_not_late`, an expected failure of `make test`) | The model's abandon advances its PRB count, which is right only when the rest of the packet is late and dropped at the admission |
+| A priori input for iterative detection and decoding (replays, the prior stream, the prior-aware search and extrinsic LLRs) is not built | Only its bit-exact model and fixed-point study (`make prior-study`), its floating-point references and the plan of its interfaces exist. The plan lists two open findings: the thresholds of the root and of level 7 for a tile's first vector cannot be formed in time from the final R diagonal, and the threshold storage and arithmetic are in no area budget (A priori input plan chapter, section Findings). With the study's 3-bit reciprocal of the diagonal, children leave slightly out of order in 2.1% of vectors, so the K-best checker's rule that pops never decrease will not hold for replay tiles |
+| After a covariance packet whose rest, TLAST included, was dropped as late, the covariance unit still counts itself inside that packet, so beats outside any packet would be taken as its beats and could form a whole PRB (found by reading, not simulated) | Only a stream that breaks the channel stream's packet rule sends beats outside a packet |
+| The covariance unit chapter gives the reciprocal square root's result in [0.5, 1]; no assertion bounds it from below, and the range may be slightly wrong just below an input of 4 | Found by reading, not checked |
 | Covariance beats in swapped order, and rows of a tile out of order, are not detected in a packet with interference rejection | No field numbers the beats of a pair or the rows of a tile, as in plain packets |
-| A retag of the channel store's write bank does not clear the valid bits of the whitening store's write bank | Its tiles are erased for the missing channel anyway; the tile check then also counts them in IRC_MISMATCH |
-| Mutant rows 48 (a reset value in the covariance unit's factorization) and 53 (the reset bank of the whitening store) are neither killed nor proved equivalent, so the rows of interference rejection do not run in CI | Row 48 changes only a pivot that every start reloads before it is read; its proof stops at the 600 s limit on the reciprocal square root's multipliers. Row 53 swaps the banks' roles from reset, which shows only in the entries of PRBs whose valid bit is clear. Both waivers of the table are used |
-| Cover points `c_ws_write_refused` and `c_irc_commit_in_flight` are not reached and are excluded from the coverage check with that reason (`make coverage`) | Both need the commit hold of covariance packets released by 80 quiet cycles or by a retag while beats are still inside the covariance unit. No test drives either, and the top-level model does not model the hold |
-| `framing_tlast_on_first_tile_beat` fails and is marked as an expected failure: a packet that ends with TLAST on the first tile beat of a PRB with its pair, followed at once by the next covariance packet, stops the run in the checker's `a_cov_stable` (`tests/unit/irc`) | The factorization reads the covariance in the cycle after its start, and a covariance beat taken in that cycle changes the register only at its end, so the unit is right and the property is stricter than the design. The checker is not changed yet, and such a stream stops every run with the checker bound |
-| `drop_after_start_budget` fails and is marked as an expected failure: after a PRB that TLAST cuts on its first tile beat, a covariance beat with TLAST waits 66 cycles against the budget of 64 cycles per PRB, and the checker's `a_prb_budget` stops the run (`tests/unit/irc`) | The drain of a dropped PRB waits for the result of a factorization that has started, although it never uses it, so the twelve dropped beats leave only after the whole factorization. The drain is not changed yet |
 | The whitening arithmetic is built twice, in the covariance unit for the channel beats and in the ingest for the REs | The two units run in different places and cycles; sharing them was not attempted, at the cost of 32 multipliers |
