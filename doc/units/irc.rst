@@ -436,10 +436,11 @@ of its twelfth output beat, for PRBs below 273.
 
 ``irc_whole`` is high while the unit holds a good PRB below 273 that it took
 whole, from the cycle after its twelfth tile beat is taken up to and
-including the handshake of its twelfth output beat. The channel store holds
-the slot commit on it.
+including the handshake of its twelfth output beat. ``irc_drain_slot`` is the
+slot tag of the PRB in the drain, taken from its record. The channel store
+holds the slot commit on both.
 
-A pulse on ``irc_abandon`` (the commit) marks the current PRB as dropped when
+A pulse on ``irc_abandon`` (the commit or a retag) marks the current PRB as dropped when
 a covariance beat or a tile beat has been taken for it. Its factorization
 does not start after that, and it is emitted as a dropped PRB whatever beats
 arrive for it later. A PRB with no beat taken is not affected. The pulse falls
@@ -517,6 +518,10 @@ the packet's allocation index (``SLV_WS_ALLOC_LSB``), 266 bits in all.
      - out
      - 1
      - a good PRB below 273 taken whole is inside the unit
+   * - ``irc_drain_slot``
+     - out
+     - ``SLV_SLOT_W``
+     - slot tag of the PRB in the drain
    * - ``ws_wr_en``, ``ws_wr_prb``, ``ws_wr_entry``
      - out
      - 1, ``SLV_WS_AW``, ``SLV_WS_ENTRY_W``
