@@ -500,7 +500,7 @@ the packet's allocation index (``SLV_WS_ALLOC_LSB``), 266 bits in all.
    * - ``irc_abandon``
      - in
      - 1
-     - the commit, which drops a partly taken PRB
+     - the commit or a retag, which drops a partly taken PRB
    * - ``irc_out_valid``, ``irc_out_ready``, ``irc_out_last``
      - out, in, out
      - 1
