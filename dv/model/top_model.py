@@ -492,9 +492,14 @@ class TopModel(EventConditions):
             self.in_deadline = merge(self.in_deadline) & ((1 << spec.SLV_IN_DEADLINE_W) - 1)
 
     def _retag_write_bank(self, slot):
-        """A retag clears the write bank and ends the claim of a whole PRB on it, which then holds no commit."""
+        """A retag clears the write bank and ends every claim of the covariance unit on it, whatever the number.
+
+        The PRB being taken is spoiled as by a commit, and a whole PRB, which the model wrote
+        early, is cleared with the bank and holds no commit.
+        """
         self.write_bank.retag(slot)
         self.hold_prb = None
+        self._irc_abandon()
 
     def _slot_next_write(self, data):
         self.slot_next = data & 0xFF
@@ -770,7 +775,7 @@ class TopModel(EventConditions):
             self._irc_emit(good=False)
 
     def _irc_abandon(self):
-        """A commit spoils the current PRB of a covariance packet when part of it was taken.
+        """A commit or a retag spoils the current PRB of a covariance packet when part of it was taken.
 
         The PRB stays current and leaves as dropped by the framing steps: after its twelfth tile
         beat when the rest of its packet is written, or when a later covariance beat, its TLAST or
