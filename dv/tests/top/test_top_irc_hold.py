@@ -35,6 +35,7 @@ SEED_SECOND_STROBE_SAME_NUMBER = 7312
 SEED_SECOND_STROBE_LATE_PACKET = 7313
 SEED_LONGEST_HOLD = 7314
 SEED_PAST_LAST_PRB = 7315
+SEED_RETAG_SPLITS_PRB = 7316
 
 QPSK, QAM16, QAM64 = spec.SLV_MOD_QPSK, spec.SLV_MOD_QAM16, spec.SLV_MOD_QAM64
 LOAD_SHIFT = 4
@@ -83,6 +84,12 @@ LOAD_LEAD = 6
 # the longest hold that the channel store chapter states, of a PRB whose last tile beat is taken in the capture
 # cycle after beats taken back to back from the packet's first
 LONGEST_HOLD = 62
+
+# subcarrier of the late symbol 13 at whose handshake slot 1's strobe is given, and the cycles from the first
+# covariance beat of the split PRB to the replacing slot strobe
+STROBE_EARLY_IN_SYMBOL13 = 200
+SPLIT_PRB = 1
+SPLIT_AFTER = 3
 
 # length of a hold in the model tests on hand-made logs
 HELD_CYCLES = 30
@@ -1061,6 +1068,71 @@ async def irc_hold_prb_past_band(dut):
     report(errors)
 
 
+@cocotb.test()
+async def irc_retag_same_number_splits_prb(dut):
+    env, scenario = await start_env(dut, SEED_RETAG_SPLITS_PRB)
+    old = Allocation(0x7E8, 0, 2, layers=2, mod=QAM16)
+    whitened = Allocation(0x7E9, 30, 4, layers=2, mod=QAM16, irc=True)
+    errors = []
+
+    # slot 0 with all its strobes, then its symbol 13 alone, which keeps slot 1's commit deferred without a hold
+    await env.apb.program_slot([old])
+    env.ch.send_packet(**scenario.packet(0, old, 0))
+    await env.ch.wait_idle(40000)
+    env.re.pacing.hold = True
+    first = env.clock.cycle() + 10
+    for symbol in range(spec.SYMBOLS_PER_SLOT):
+        env.timer.schedule(first + STROBE_SPACING * symbol, slot=symbol == 0)
+    send_symbol(env, scenario, [old], 0, 13)
+    await env.clock.wait_cycle(first + 1)
+    env.re.pacing.hold = False
+
+    # slot 1's table captured during symbol 13, SLOT_NEXT loaded with 1 and the table armed again
+    await env.apb.program_slot([whitened])
+    env.ch.pacing.hold = True
+    beats = env.ch.send_irc_packet(**scenario.irc_packet(0, whitened, 1))
+    send_symbol(env, scenario, [whitened], 1, 0)
+    taken = await wait_re_taken(env, 13, STROBE_EARLY_IN_SYMBOL13)
+    strobe = taken + STROBE_AFTER_TRIGGER
+    env.timer.schedule(strobe, slot=True)
+    await env.clock.wait_cycle(strobe)
+    load = (await env.apb.write_reg("SLOT_NEXT", 1)).cycle + 1
+    await env.apb.write_reg("ARM", 1)
+
+    # the IRC packet let go, and a replacing capture with the same number in the middle of one of its PRBs
+    env.ch.pacing.hold = False
+    split = await env.ch.wait_taken(irc_prb_sections(beats)[SPLIT_PRB][0])
+    second = split + SPLIT_AFTER
+    env.timer.schedule(second, slot=True)
+    await env.ch.wait_idle(40000)
+    end = await wait_re_taken(env, 13, spec.SLV_NUM_SC - 1)
+    await env.re.wait_idle(40000)
+    await env.wait_llr_idle()
+
+    due = end + COMMIT_DUE["symbol end"]
+    commit = commit_window(env, due, errors, symbol0_after=end)
+    before, cut, after = split_prbs(beats, second + 2)
+    board, counters, records = await finish(env, errors)
+    cocotb.log.info("measured: slot strobes in cycles %d and %d, SLOT_NEXT load in cycle %d, symbol 13 ended in "
+                    "cycle %d, commit in cycle %s, PRBs taken whole before the capture %s, in part %s, after %s",
+                    strobe, second, load, end, commit, before, cut, after)
+    cocotb.log.info("measured: counters %s, model swaps %s", counters,
+                    [(s.cycle, s.commit, s.slot, s.abandoned, s.written) for s in board.model.swaps])
+
+    if load >= second or end <= second:
+        errors.append(f"SLOT_NEXT loaded in cycle {load} and symbol 13 ended in cycle {end}, but the replacing "
+                      f"strobe came in cycle {second}, so the case was missed")
+    if cut != [SPLIT_PRB]:
+        errors.append(f"PRB {SPLIT_PRB} should be split by the replacing capture, found {cut}")
+
+    # the retag keeps the PRBs taken before it and the split one from being written, and the later ones are
+    check_prbs(board, whitened, after, errors, slot=1)
+    lost = spec.SLV_TILES_PER_PRB * (len(before) + len(cut))
+    check_counters(counters, {"SLOT_SKIPPED": 1, "LATE_CHAN": 0, "ERASED_TILE": lost, "IRC_MISMATCH": lost,
+                              "COV_MISPLACED": 1}, errors)
+    report(errors)
+
+
 def run(testcase, seed):
     run_top("test_top_irc_hold", Path(__file__).parent, testcase, seed)
 
@@ -1109,6 +1181,10 @@ def test_irc_hold_abandon_rest_written():
     run("irc_hold_abandon_rest_written", SEED_ABANDON_REST_WRITTEN)
 
 
+def test_irc_retag_same_number_splits_prb():
+    run("irc_retag_same_number_splits_prb", SEED_RETAG_SPLITS_PRB)
+
+
 def test_irc_hold_prb_past_band():
     run("irc_hold_prb_past_band", SEED_PAST_LAST_PRB)
 
@@ -1121,9 +1197,6 @@ def test_irc_hold_second_strobe_late_packet():
     run("irc_hold_second_strobe_late_packet", SEED_SECOND_STROBE_LATE_PACKET)
 
 
-@pytest.mark.xfail(strict=True, reason="the held PRB keeps its claim on the write bank through a retag with the same "
-                   "slot number, so it holds the commit past the cycle after the replacing capture and its tiles and "
-                   "entry become valid in the bank the retag cleared")
 def test_irc_hold_second_strobe_same_number():
     run("irc_hold_second_strobe_same_number", SEED_SECOND_STROBE_SAME_NUMBER)
 
@@ -1452,3 +1525,36 @@ def test_model_hold_retag_same_number_ends_claim():
     model = run_with_commits(timeline, [late])
     assert model.violations == [f"commit of slot 0 held from cycle {commit} to {late}, while the covariance unit "
                                 "held no whole PRB for the write bank"]
+
+
+def test_model_replacing_capture_same_number_drops_split_prb():
+    old = Allocation(0x7D9, 100, 1, layers=2, mod=QAM16)
+    alloc = Allocation(0x7DA, 0, 3, layers=2, mod=QAM16, irc=True)
+    timeline = hold_timeline([old])
+
+    # slot 0 active with symbol 13 under way, so that slot 1's table stays pending without a hold
+    timeline.strobe(slot=True)
+    for _ in range(spec.SYMBOLS_PER_SLOT - 1):
+        timeline.strobe()
+    timeline.symbol(13, length=spec.SLV_TILE_VEC)
+    timeline.program([alloc])
+    timeline.strobe(slot=True)
+    beats = irc_packet_beats(alloc, 1)
+
+    # PRB 0 whole and PRB 1 split by a capture that keeps slot number 1, the rest of the packet after it
+    take(timeline, beats[:IRC_PRB_BEATS + spec.SLV_COV_BEATS + 4])
+    timeline.apb.append(ApbResult(True, spec.SLV_REG_SLOT_NEXT, 1, False, timeline.tick()))
+    timeline.apb.append(ApbResult(True, spec.SLV_REG_ARM, 1, False, timeline.tick()))
+    timeline.strobe(slot=True)
+    take(timeline, beats[IRC_PRB_BEATS + spec.SLV_COV_BEATS + 4:])
+    timeline.tick(COMMIT_DUE["strobe"])
+    timeline.symbol(0)
+    model, _ = timeline.run()
+
+    # the retag clears PRB 0 and drops PRB 1, and PRB 2, taken after it, is whitened
+    assert not model.violations, model.violations
+    assert model.counters["SLOT_SKIPPED"] == 1 and model.counters["LATE_CHAN"] == 0
+    assert [(s.slot, s.written) for s in model.swaps] == [(0, ()), (1, (2,))]
+    slot1 = [t for t in model.tiles if t.slot == 1]
+    assert sorted({t.tile // spec.SLV_TILES_PER_PRB for t in slot1 if t.irc and not t.erase}) == [2]
+    assert model.irc_counters["COV_MISPLACED"] == 1
