@@ -393,13 +393,13 @@ The model writes a good PRB in the cycle its last tile beat is admitted,
 while the design writes it with its twelfth output beat, up to 62 cycles
 later. Both give the same banks at every commit, because a whole PRB holds
 the commit until it is written, and a retag before then ends its claim on the
-write bank, so the retag clears the model's early write as well. A commit
-spoils the PRB of which only part was taken. The PRB stays current and leaves
-as dropped by the framing steps: after its twelfth tile beat when the rest of
-its packet is written after the commit (SLOT_NEXT loaded with the pending
-slot's number), or with the next covariance beat, TLAST or start of packet
-that reaches the unit. The admission drops the beats of a late covariance
-packet, so they never release it.
+write bank whatever the new slot number, so the retag clears the model's
+early write as well. A commit or a retag spoils the PRB of which only part was
+taken. The PRB stays current and leaves as dropped by the framing steps:
+after its twelfth tile beat when the rest of its packet is still written
+(SLOT_NEXT loaded with the pending slot's number), or with the next covariance
+beat, TLAST or start of packet that reaches the unit. The admission drops the
+beats of a late covariance packet, so they never release it.
 
 At tile formation the tile is checked against the committed descriptor, for
 every tile with data whatever its channel valid bit, and not for the erased
@@ -472,7 +472,7 @@ The commit hold is tested in ``test_top_irc_hold.py``. Its top-level tests
 watch the commits on ``irq`` and pass them to the model, and each checks the
 commit cycle against the due cycle and the bound, which PRBs are whitened and
 which erased, and the counters. The results are those of a run of the file
-at commit 4485498.
+at commit f443ca5.
 
 .. list-table::
    :header-rows: 1
@@ -552,7 +552,13 @@ at commit 4485498.
        pending slot's number, so that the replacing capture's retag keeps
        it: commit in the second cycle after the second strobe, the held PRB
        not written
-     - expected failure (known issues)
+     - pass. Before a retag ended every claim of the covariance unit, the
+       commit came 36 cycles late and the PRB was whitened
+   * - ``irc_retag_same_number_splits_prb``
+     - slot 1's table captured during symbol 13 of slot 0 and replaced, with
+       the same number, in the middle of PRB 1 of a 4-PRB packet: PRB 0 is
+       cleared, PRB 1 dropped, PRBs 2 and 3 whitened
+     - pass
    * - ``test_model_hold_abandons_partly_taken_prb``,
        ``test_model_hold_late_irc_start_does_not_release_abandoned_prb``,
        ``test_model_plain_beats_around_due_cycle``
@@ -588,6 +594,10 @@ at commit 4485498.
      - a replacing capture that retags with the same number ends the held
        PRB's claim, so its tiles are erased, and a commit still held after
        it is flagged
+     - pass
+   * - ``test_model_replacing_capture_same_number_drops_split_prb``
+     - a replacing capture with the same number outside a hold clears the
+       PRB taken before it and drops the PRB that it splits
      - pass
    * - ``test_model_slot_next_retag_clears_both_stores``
      - a SLOT_NEXT retag clears the tiles and entries of both stores
@@ -683,12 +693,12 @@ point that no run reaches fails it, unless ``exclusions.csv`` lists it with
 the reason that no test can reach it yet. Such an entry fails the report as
 soon as a run reaches the point, so it leaves with the gap. No point is listed
 at present. The points of the commit hold are reached by the hold tests:
-``c_irc_commit_held`` by the nine tests of ``test_top_irc_hold.py`` whose
+``c_irc_commit_held`` by the eleven tests of ``test_top_irc_hold.py`` whose
 commit is held, and ``c_irc_commit_abandon`` by ``irc_hold_strobe_mid_packet``,
 ``irc_hold_strobe_after_prb``, both ``irc_hold_deferred_commit`` tests and
 ``irc_hold_abandon_rest_written``. This was seen in the coverage data of
-``test_top_irc_hold.py`` run alone with ``SLV_COVERAGE=1``, not in a run of the
-whole suite. CI runs the tests only once, with coverage on.
+``test_top_irc_hold.py`` run alone with ``SLV_COVERAGE=1`` at commit f443ca5,
+not in a run of the whole suite. CI runs the tests only once, with coverage on.
 
 Results
 -------
@@ -739,15 +749,6 @@ Only ``test_top_irc_hold.py`` passes the observed commits to the model. The
 other top-level tests take the due cycle as the commit, so they keep the slot
 strobes at least a few cycles away from IRC packets, and the acceptance tests
 200 cycles, where no commit is held.
-
-``irc_hold_second_strobe_same_number`` is an expected failure. SLOT_NEXT is
-loaded with the pending slot's number during a held commit, and a second slot
-strobe 20 cycles after the due cycle replaces the table. Its retag keeps the
-number, and the whole PRB inside the covariance unit keeps its claim on the
-write bank. The commit came in cycle 144 instead of 108, the cycle after the
-capture, and the PRB's three tiles were detected whitened from the bank that
-the retag had cleared (ERASED_TILE 6 instead of 9, IRC_MISMATCH 0 instead of
-3).
 
 The check of a commit held without a whole PRB accepts any good PRB written
 to the write bank since the last swap or retag, however long before the due
