@@ -404,6 +404,7 @@ class TopModel(EventConditions):
         self.observed_commits = None
         self.claimed_commits = set()
         self.commit_windows = []
+        self.retag_cycles = []
         self.resets = ()
         self._reset_state(epoch=0)
 
@@ -501,10 +502,11 @@ class TopModel(EventConditions):
         self.hold_prb = None
         self._irc_abandon()
 
-    def _slot_next_write(self, data):
+    def _slot_next_write(self, data, cycle):
         self.slot_next = data & 0xFF
         if self.pending is None and self.swap_due is None and self.write_bank.slot != self.slot_next:
             self._retag_write_bank(self.slot_next)
+            self.retag_cycles.append((cycle, self.epoch))
 
     # timing controller
     def _strobe(self, strobe):
@@ -522,6 +524,7 @@ class TopModel(EventConditions):
                 self.counters["SLOT_SKIPPED"] += 1
                 self._ev_condition(strobe.cycle, spec.SLV_LOG_SLOT_SKIPPED, slot=self.pending.slot)
                 self._retag_write_bank(self.slot_next)
+                self.retag_cycles.append((strobe.cycle + 1, self.epoch))
             self.pending = _Table(self.slot_next & 0xFF, entries, len(self.strobe_log))
             self.slot_next = (self.slot_next + 1) & 0xFF
             self.armed = False
@@ -1039,7 +1042,7 @@ class TopModel(EventConditions):
             elif kind == "strobe":
                 self._strobe(payload)
             elif kind == "slot_next":
-                self._slot_next_write(payload.data)
+                self._slot_next_write(payload.data, cycle)
             else:
                 self._apb_write(payload.addr, payload.data, payload.strb)
         if self.swap_due is not None:
@@ -1052,11 +1055,16 @@ class TopModel(EventConditions):
         return self.expected_beats()
 
     def _check_commit_windows(self, ch_beats, resets):
-        """No channel beat from the cycle in which a commit became due up to and including the commit.
+        """No channel beat from the cycle in which a commit became due up to and including the commit,
+        nor in the cycle of a retag, the capture cycle of a replacing strobe or the cycle of a SLOT_NEXT load.
 
         A commit for a waiting symbol is known only at that symbol's first beat, so the beats are
         checked after the replay. Without the observed commits only the due cycle is checked.
         """
+        for cycle, epoch in self.retag_cycles:
+            for beat in ch_beats:
+                if beat.cycle == cycle and _epoch_of(beat.cycle, resets) == epoch:
+                    self.violations.append(f"channel beat taken in cycle {cycle}, the cycle of a retag")
         for due, commit, slot, epoch in self.commit_windows:
             for beat in ch_beats:
                 if _epoch_of(beat.cycle, resets) != epoch:
