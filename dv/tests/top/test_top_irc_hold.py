@@ -36,6 +36,7 @@ SEED_SECOND_STROBE_LATE_PACKET = 7313
 SEED_LONGEST_HOLD = 7314
 SEED_PAST_LAST_PRB = 7315
 SEED_RETAG_SPLITS_PRB = 7316
+SEED_RETAG_AT_PRB_START = 7317
 
 QPSK, QAM16, QAM64 = spec.SLV_MOD_QPSK, spec.SLV_MOD_QAM16, spec.SLV_MOD_QAM64
 LOAD_SHIFT = 4
@@ -1068,9 +1069,10 @@ async def irc_hold_prb_past_band(dut):
     report(errors)
 
 
-@cocotb.test()
-async def irc_retag_same_number_splits_prb(dut):
-    env, scenario = await start_env(dut, SEED_RETAG_SPLITS_PRB)
+async def replacing_capture_during_symbol13(dut, seed, place_strobe):
+    """Slot 1's table captured during symbol 13 of slot 0, SLOT_NEXT loaded with 1, and a replacing slot strobe
+    placed by `place_strobe(env, beats)` while slot 1's IRC packet is taken; returns what the checks need."""
+    env, scenario = await start_env(dut, seed)
     old = Allocation(0x7E8, 0, 2, layers=2, mod=QAM16)
     whitened = Allocation(0x7E9, 30, 4, layers=2, mod=QAM16, irc=True)
     errors = []
@@ -1099,10 +1101,9 @@ async def irc_retag_same_number_splits_prb(dut):
     load = (await env.apb.write_reg("SLOT_NEXT", 1)).cycle + 1
     await env.apb.write_reg("ARM", 1)
 
-    # the IRC packet let go, and a replacing capture with the same number in the middle of one of its PRBs
+    # the IRC packet let go, and a replacing capture with the same number while it is taken
     env.ch.pacing.hold = False
-    split = await env.ch.wait_taken(irc_prb_sections(beats)[SPLIT_PRB][0])
-    second = split + SPLIT_AFTER
+    second = await place_strobe(env, beats)
     env.timer.schedule(second, slot=True)
     await env.ch.wait_idle(40000)
     end = await wait_re_taken(env, 13, spec.SLV_NUM_SC - 1)
@@ -1111,7 +1112,7 @@ async def irc_retag_same_number_splits_prb(dut):
 
     due = end + COMMIT_DUE["symbol end"]
     commit = commit_window(env, due, errors, symbol0_after=end)
-    before, cut, after = split_prbs(beats, second + 2)
+    before, cut, after = split_prbs(beats, second + 1)
     board, counters, records = await finish(env, errors)
     cocotb.log.info("measured: slot strobes in cycles %d and %d, SLOT_NEXT load in cycle %d, symbol 13 ended in "
                     "cycle %d, commit in cycle %s, PRBs taken whole before the capture %s, in part %s, after %s",
@@ -1122,6 +1123,17 @@ async def irc_retag_same_number_splits_prb(dut):
     if load >= second or end <= second:
         errors.append(f"SLOT_NEXT loaded in cycle {load} and symbol 13 ended in cycle {end}, but the replacing "
                       f"strobe came in cycle {second}, so the case was missed")
+    return env, errors, board, counters, whitened, beats, second, (before, cut, after)
+
+
+@cocotb.test()
+async def irc_retag_same_number_splits_prb(dut):
+    async def in_split_prb(env, beats):
+        return await env.ch.wait_taken(irc_prb_sections(beats)[SPLIT_PRB][0]) + SPLIT_AFTER
+
+    env, errors, board, counters, whitened, beats, second, prbs = await replacing_capture_during_symbol13(
+        dut, SEED_RETAG_SPLITS_PRB, in_split_prb)
+    before, cut, after = prbs
     if cut != [SPLIT_PRB]:
         errors.append(f"PRB {SPLIT_PRB} should be split by the replacing capture, found {cut}")
 
@@ -1130,6 +1142,30 @@ async def irc_retag_same_number_splits_prb(dut):
     lost = spec.SLV_TILES_PER_PRB * (len(before) + len(cut))
     check_counters(counters, {"SLOT_SKIPPED": 1, "LATE_CHAN": 0, "ERASED_TILE": lost, "IRC_MISMATCH": lost,
                               "COV_MISPLACED": 1}, errors)
+    report(errors)
+
+
+@cocotb.test()
+async def irc_retag_same_number_at_prb_start(dut):
+    async def before_next_prb(env, beats):
+        first = await env.ch.wait_taken(beats[0])
+        return first + IRC_PRB_BEATS - 1
+
+    env, errors, board, counters, whitened, beats, second, prbs = await replacing_capture_during_symbol13(
+        dut, SEED_RETAG_AT_PRB_START, before_next_prb)
+    # the packet's beats back to back but for the capture cycle, which ends with the retag and takes no beat
+    taken = [b.cycle for b in beats[:IRC_PRB_BEATS + spec.SLV_COV_BEATS]]
+    cocotb.log.info("measured: beats of the packet taken in cycles %s", taken)
+    expected = [c for c in range(taken[0], taken[0] + len(taken) + 1) if c != second + 1]
+    if taken != expected:
+        errors.append(f"beats taken in cycles {taken}, expected {expected}, back to back but for the capture cycle "
+                      f"{second + 1}")
+
+    # PRB 0 ends in the strobe cycle, so PRB 1's beats all follow the retag and it is written
+    check_prbs(board, whitened, range(SPLIT_PRB, whitened.prb_count), errors, slot=1)
+    lost = spec.SLV_TILES_PER_PRB * SPLIT_PRB
+    check_counters(counters, {"SLOT_SKIPPED": 1, "LATE_CHAN": 0, "ERASED_TILE": lost, "IRC_MISMATCH": lost,
+                              "COV_MISPLACED": 0}, errors)
     report(errors)
 
 
@@ -1183,6 +1219,10 @@ def test_irc_hold_abandon_rest_written():
 
 def test_irc_retag_same_number_splits_prb():
     run("irc_retag_same_number_splits_prb", SEED_RETAG_SPLITS_PRB)
+
+
+def test_irc_retag_same_number_at_prb_start():
+    run("irc_retag_same_number_at_prb_start", SEED_RETAG_AT_PRB_START)
 
 
 def test_irc_hold_prb_past_band():
@@ -1527,12 +1567,12 @@ def test_model_hold_retag_same_number_ends_claim():
                                 "held no whole PRB for the write bank"]
 
 
-def test_model_replacing_capture_same_number_drops_split_prb():
+def replacing_capture_timeline(skip_capture):
+    """Slot 1's IRC packet split in PRB 1 by a replacing capture with the same number, while symbol 13 of slot 0
+    keeps the commit deferred; returns the timeline and the replacing strobe's cycle."""
     old = Allocation(0x7D9, 100, 1, layers=2, mod=QAM16)
     alloc = Allocation(0x7DA, 0, 3, layers=2, mod=QAM16, irc=True)
     timeline = hold_timeline([old])
-
-    # slot 0 active with symbol 13 under way, so that slot 1's table stays pending without a hold
     timeline.strobe(slot=True)
     for _ in range(spec.SYMBOLS_PER_SLOT - 1):
         timeline.strobe()
@@ -1540,15 +1580,18 @@ def test_model_replacing_capture_same_number_drops_split_prb():
     timeline.program([alloc])
     timeline.strobe(slot=True)
     beats = irc_packet_beats(alloc, 1)
-
-    # PRB 0 whole and PRB 1 split by a capture that keeps slot number 1, the rest of the packet after it
     take(timeline, beats[:IRC_PRB_BEATS + spec.SLV_COV_BEATS + 4])
     timeline.apb.append(ApbResult(True, spec.SLV_REG_SLOT_NEXT, 1, False, timeline.tick()))
     timeline.apb.append(ApbResult(True, spec.SLV_REG_ARM, 1, False, timeline.tick()))
-    timeline.strobe(slot=True)
-    take(timeline, beats[IRC_PRB_BEATS + spec.SLV_COV_BEATS + 4:])
+    second = timeline.strobe(slot=True)
+    take(timeline, beats[IRC_PRB_BEATS + spec.SLV_COV_BEATS + 4:], skip={second + 1} if skip_capture else ())
     timeline.tick(COMMIT_DUE["strobe"])
     timeline.symbol(0)
+    return timeline, second
+
+
+def test_model_replacing_capture_same_number_drops_split_prb():
+    timeline, second = replacing_capture_timeline(skip_capture=True)
     model, _ = timeline.run()
 
     # the retag clears PRB 0 and drops PRB 1, and PRB 2, taken after it, is whitened
@@ -1558,3 +1601,8 @@ def test_model_replacing_capture_same_number_drops_split_prb():
     slot1 = [t for t in model.tiles if t.slot == 1]
     assert sorted({t.tile // spec.SLV_TILES_PER_PRB for t in slot1 if t.irc and not t.erase}) == [2]
     assert model.irc_counters["COV_MISPLACED"] == 1
+
+    # no channel beat in the capture cycle, which ends with the retag
+    timeline, second = replacing_capture_timeline(skip_capture=False)
+    model, _ = timeline.run()
+    assert model.violations == [f"channel beat taken in cycle {second + 1}, the cycle of a retag"]
