@@ -135,9 +135,10 @@ commit.
 
 The model also flags transfers that the specification says must wait: a
 symbol's first beat taken before its strobe or with no table to commit, a
-channel beat taken while its tag is ahead of the write bank, and any transfer
-before the ports are ready. With observed commits it flags, for every kind of
-commit:
+channel beat taken while its tag is ahead of the write bank or in the cycle of
+a retag (the capture cycle of a replacing slot strobe, or the cycle in which a
+SLOT_NEXT load retags the write bank), and any transfer before the ports are
+ready. With observed commits it flags, for every kind of commit:
 
 - a channel beat taken from the due cycle up to and including the commit;
 - a commit more than ``SLV_IRC_COMMIT_HOLD_MAX`` cycles after its due cycle,
@@ -472,7 +473,7 @@ The commit hold is tested in ``test_top_irc_hold.py``. Its top-level tests
 watch the commits on ``irq`` and pass them to the model, and each checks the
 commit cycle against the due cycle and the bound, which PRBs are whitened and
 which erased, and the counters. The results are those of a run of the file
-at commit f443ca5.
+at commit f1b00d5.
 
 .. list-table::
    :header-rows: 1
@@ -495,6 +496,11 @@ at commit f443ca5.
        whitened, STATUS pending and deferred through the hold, a late packet
        offered from the due cycle taken the cycle after the commit
      - pass, held 58 cycles
+   * - ``irc_retag_same_number_at_prb_start``
+     - the same capture placed where PRB 1 would start: no beat is taken in
+       the capture cycle, PRB 0 is cleared and PRBs 1 to 3, whose beats all
+       follow the retag, are whitened
+     - pass
    * - ``irc_hold_prb_past_band``
      - a good PRB named 273 taken whole right before the strobe: the commit
        in the due cycle, since that PRB is not written
@@ -597,7 +603,8 @@ at commit f443ca5.
      - pass
    * - ``test_model_replacing_capture_same_number_drops_split_prb``
      - a replacing capture with the same number outside a hold clears the
-       PRB taken before it and drops the PRB that it splits
+       PRB taken before it and drops the PRB that it splits, and a beat taken
+       in its capture cycle is flagged
      - pass
    * - ``test_model_slot_next_retag_clears_both_stores``
      - a SLOT_NEXT retag clears the tiles and entries of both stores
