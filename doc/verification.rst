@@ -609,6 +609,10 @@ at commit f1b00d5.
    * - ``test_model_slot_next_retag_clears_both_stores``
      - a SLOT_NEXT retag clears the tiles and entries of both stores
      - pass
+   * - ``test_model_beat_in_slot_next_retag_cycle``
+     - a beat taken in the cycle of a SLOT_NEXT retag is flagged, and one
+       taken a cycle later is written for the new number
+     - pass
 
 Cover points
 ------------

@@ -1606,3 +1606,30 @@ def test_model_replacing_capture_same_number_drops_split_prb():
     timeline, second = replacing_capture_timeline(skip_capture=False)
     model, _ = timeline.run()
     assert model.violations == [f"channel beat taken in cycle {second + 1}, the cycle of a retag"]
+
+
+def test_model_beat_in_slot_next_retag_cycle():
+    alloc = Allocation(0x7DB, 0, 2, layers=2, mod=QAM16)
+    timeline = hold_timeline([alloc])
+    beats = plain_packet_beats(0, alloc, RETAG_SLOT)
+
+    # a load of another number with no table pending retags the write bank in the cycle after the write
+    load = timeline.tick() + 1
+    timeline.apb.append(ApbResult(True, spec.SLV_REG_SLOT_NEXT, RETAG_SLOT, False, load - 1))
+    take(timeline, beats)
+    model, _ = timeline.run()
+    # the beat is judged against the old number as well, which it is ahead of
+    assert beats[0].cycle == load
+    assert model.violations == [f"channel beat tagged slot {RETAG_SLOT} accepted in cycle {load} while the write "
+                                "bank holds slot 0, it must wait",
+                                f"channel beat taken in cycle {load}, the cycle of a retag"]
+    assert model.write_bank.slot == RETAG_SLOT
+
+    # one cycle later the packet is written for the new number
+    timeline = hold_timeline([alloc])
+    load = timeline.tick() + 1
+    timeline.apb.append(ApbResult(True, spec.SLV_REG_SLOT_NEXT, RETAG_SLOT, False, load - 1))
+    take(timeline, beats, skip={load})
+    model, _ = timeline.run()
+    assert not model.violations, model.violations
+    assert sorted(model.write_bank.tiles) == list(alloc.tiles())
