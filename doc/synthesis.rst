@@ -178,19 +178,19 @@ in the output unit.
      - +245
      - 914
    * - ``slv_irc``
-     - 45,646
-     - 5,578
-     - 5,743
-     - +105
-     - -96
-     - not run
+     - 46,463
+     - 5,577
+     - 5,777
+     - +81
+     - -65
+     - 1,457
    * - ``slv_irc_store``
-     - 3,525
-     - 550
-     - 22,462
-     - +627
-     - -57
-     - not run
+     - 3,415
+     - 549
+     - 22,458
+     - +103
+     - -245
+     - 847
    * - ``slv_stats_acc``
      - 10,323
      - 2,984
@@ -285,25 +285,41 @@ not synthesized again after that change. At commit eae4b94, the first with the d
 2,291,693 cells and +64 ps, and before the detection order, at commit bae3609,
 2,056,684 cells and +39 ps.
 
-The rows of ``slv_irc``, ``slv_irc_store``, ``slv_stats_acc`` and
-``slv_lane_quality`` were measured at commit ``baf4d0d``, the commit that adds
-the interference rejection, each with ``make synth SYNTH_TOP=<unit> NPROC=2``.
-The statistics accumulator and the lane quality unit are sub-units of
-``slv_stats`` and ``slv_lane`` and are listed because the statistics records
-now carry the whitening exponent and the accumulator weights the squares of
-each tile. The whitening store holds eight ``fakeram7_256x256`` macros
-(22,015 um²), which are most of its area. The latest path of ``slv_irc`` runs
-from the beat counter of the drain (``irc_issue_q``) into the first product
-stage of the column unit. None of the four was built for speed.
+The rows of ``slv_stats_acc`` and ``slv_lane_quality`` were measured at
+commit ``baf4d0d``, the commit that adds the interference rejection, each with
+``make synth SYNTH_TOP=<unit> NPROC=2``. They are sub-units of ``slv_stats``
+and ``slv_lane`` and are listed because the statistics records now carry the
+whitening exponent and the accumulator weights the squares of each tile.
+Neither was built for speed.
 
-The factorization's scale window was later made two bits wider and its noise
-variance taken from the packet's start beat. On that RTL ``slv_irc`` has
-45,951 cells, +26 ps by the layout estimate and -100 ps before repair, with
-its latest path from the load step of the factorization into a diagonal
-accumulator (``chol_diag_q``), and ``slv_chan_store`` has 61,455 cells, +4 ps
-and -496 ps on the same kind of path. The RTL before the change gave 45,646
-cells and +105 ps, and 63,041 cells and +0.1 ps, in the same runs. Neither
-was laid out again.
+The rows of ``slv_irc`` and ``slv_irc_store`` were measured at commit
+``aed6705``, which holds the drain of a dropped PRB, the scale window two bits
+wider than the accumulators, the shared arithmetic of the factorization, the
+bank roles that the whitening store takes from the channel store and its
+retag clear. Each unit was built with ``make synth SYNTH_TOP=<unit>`` and
+again with ``SYNTH_GOAL=speed``. The latest path of ``slv_irc`` is a complex
+update of the factorization, from the first product stage
+(``chol_cu_ar_s1``) into the second (``chol_cu_ri_s2``), with 81 ps to spare.
+Built for speed the unit reaches 1,457 ps, and its latest path then runs
+from the beat counter of the drain (``irc_issue_q``) into the first product
+stage of the column unit. At commit ``baf4d0d`` the unit had 45,646 cells and
++105 ps, and with the wider window and the packet's noise variance 45,951
+cells and +26 ps, on a path from the load step of the factorization into a
+diagonal accumulator (``chol_diag_q``).
+
+The whitening store holds eight ``fakeram7_256x256`` macros (22,015 um²),
+which are most of its area. Its bank roles and the retag now arrive at its
+ports, so the latest path runs from the write PRB, which arrives at 0.30 of
+the period, through the decode of the write, the clear and the retag into
+the valid bits of a bank. Its slack by the estimate fell from 627 to 103 ps,
+and 245 ps are missing before repair. The layout closes this path with more
+than a nanosecond to spare (see Covariance unit and whitening store).
+
+The channel store ``slv_chan_store`` contains the covariance unit. With the
+wider scale window and the packet's noise variance it had 61,455 cells, +4 ps
+by the layout estimate and -496 ps before repair, on a path from the load
+step of the factorization into a diagonal accumulator, against 63,041 cells
+and +0.1 ps on the RTL before that change.
 
 .. list-table:: Latest path of the layout estimate
    :header-rows: 1
@@ -353,13 +369,13 @@ was laid out again.
      - ``g_lane[1].u_lane.out_lane_slot_q[0][213]``
      - 22
    * - ``slv_irc``
-     - ``irc_issue_q[1]``
-     - ``u_wcol.g_row[2].g_elem[1].wcol_ri_s1[30]``
-     - 44
+     - ``u_chol.chol_cu_ar_s1[0]``
+     - ``u_chol.chol_cu_ri_s2[43]``
+     - 43
    * - ``slv_irc_store``
-     - ``ws_wr_en``
-     - ``g_macro[0].u_ram.g_macro.u_macro/addr_in[7]``
-     - 4
+     - ``ws_wr_prb[8]``
+     - ``ws_valid_q[0][22]``
+     - 8
    * - ``slv_stats_acc``
      - ``ac_u2_shift_q[1]``
      - ``ac_u3_data_q[44]``
@@ -515,7 +531,7 @@ Units above 40,000 cells
 ``slv_output`` synthesizes to 40,129 cells for layout. It is only just over
 the limit, so it is laid out whole.
 
-The covariance unit ``slv_irc`` (45,028 cells for layout) and the channel
+The covariance unit ``slv_irc`` (45,239 cells for layout) and the channel
 store that contains it (60,893 cells) are laid out whole as well, and both
 pass (see Covariance unit and whitening store).
 
@@ -749,11 +765,13 @@ Covariance unit and whitening store
 
 The covariance unit ``slv_irc`` is laid out whole, so it holds all of its own
 paths, and its sub-units ``slv_irc_chol``, ``slv_irc_rsqrt`` and
-``slv_irc_wcol`` are not laid out alone. Its worst path from register to
-register after routing is a complex update of the factorization
-(``u_chol.chol_cu_dst_s2`` to ``u_chol.chol_im_q``, +329 ps at WC), and its
-worst path from input to output runs from the channel TUSER to the clear
-enable of the whitening store (``irc_in_user[9]`` to ``ws_clr_en``, +340 ps).
+``slv_irc_wcol`` are not laid out alone. Its worst path after routing is a
+complex update of the factorization, from one product stage to the next
+(``u_chol.chol_cu_bi_im_s1[1]`` to ``u_chol.chol_cu_ri_s2[43]``, +386 ps at
+WC). Its worst path from input to output runs from the channel TUSER to the
+clear address of the whitening store (``irc_in_user[8]`` to
+``ws_clr_prb[0]``, +393 ps). At commit ``baf4d0d`` these paths had +329 and
++340 ps, the first ending at ``u_chol.chol_im_q``.
 Inside the channel store the unit's inputs come after the admission logic,
 and the worst setup slack at WC of ``slv_chan_store`` (+104 ps) is on that
 kind of path, from ``s_ch_tuser[13]`` to ``cs_ws_clr_prb[0]``. It is the
@@ -765,8 +783,10 @@ banks, each split by PRB into two halves of 256 entries and each entry into
 two macro columns, which gives eight ``fakeram7_256x256`` macros. The upper
 column holds only the top 10 bits of an entry. The valid bits of both banks
 (546) are flops. The store has little logic, and its worst setup slack at WC
-is +1,164 ps, from the read address to the valid bit of the read
-(``ws_rd_prb[2]`` to ``ws_rd_valid``).
+is +1,168 ps, from the read address to the valid bit of the read
+(``ws_rd_prb[4]`` to ``ws_rd_valid``). The write and clear of the valid bits,
+the latest path of its synthesis estimate, also starts at an input and has at
+least that slack.
 
 Passing a layout
 ~~~~~~~~~~~~~~~~
@@ -841,14 +861,22 @@ at 50 %. It closes with +90 ps of setup and +51 ps of hold slack at WC and
 violation and an equivalent netlist, in 134 s. Its worst setup paths at WC
 are +154 ps from register to register and +90 ps from the shift selects.
 
-The rows of ``slv_irc``, ``slv_irc_store``, ``slv_ingest`` and
-``slv_chan_store`` were measured by one call of ``make pnr NUM_CORES=2`` with
+The rows of ``slv_ingest`` and ``slv_chan_store`` were measured by one call
+of ``make pnr NUM_CORES=2`` with
 ``PNR_UNITS="slv_irc slv_irc_store slv_ingest slv_chan_store"`` at commit
 ``baf4d0d``, which adds the interference rejection. The call took 11 min 8 s
-and at most 2.1 GB of memory. The ingest and channel store rows replace those
-of the earlier RTL, which are kept in ``tools/logs/pnr.txt``. With the
-whitening the ingest has 3.8 times the cells for layout of its former row, and
-the channel store, which now contains the covariance unit, 3.9 times.
+and at most 2.1 GB of memory. These rows replace those of the earlier RTL,
+which are kept in ``tools/logs/pnr.txt``. With the whitening the ingest has
+3.8 times the cells for layout of its former row, and the channel store,
+which now contains the covariance unit, 3.9 times.
+
+The rows of ``slv_irc`` and ``slv_irc_store`` were measured by
+``make pnr PNR_UNITS="slv_irc slv_irc_store" NUM_CORES=3`` at commit
+``aed6705``, after the drain of a dropped PRB, the wider scale window, the
+shared arithmetic, the bank roles and the retag clear. The call took 3 min
+5 s and at most 1.5 GB of memory. Both units pass. At commit ``baf4d0d`` the
+covariance unit had 57,939 cells after routing and +329 ps of setup slack at
+WC, and the whitening store 12,388 cells and +1,164 ps.
 
 .. list-table:: Size after routing
    :header-rows: 1
@@ -992,16 +1020,16 @@ the channel store, which now contains the covariance unit, 3.9 times.
      - 1,072
      - 43 %
    * - ``slv_irc``
-     - 45,028
-     - 57,939
-     - 7,018
-     - 6,697
-     - 53 %
+     - 45,239
+     - 57,307
+     - 6,644
+     - 6,668
+     - 52 %
    * - ``slv_irc_store``
-     - 3,529
-     - 12,388
-     - 688
-     - 23,179
+     - 3,407
+     - 13,183
+     - 874
+     - 23,236
      - 46 %
 
 .. list-table:: Worst slack, routing and equivalence
@@ -1238,24 +1266,24 @@ the channel store, which now contains the covariance unit, 3.9 times.
      - 90
      - ``make pnr``, misses setup at WC
    * - ``slv_irc``
-     - +329
-     - +36
-     - +708
+     - +386
+     - +50
+     - +729
      - +8
-     - 62,562
+     - 61,909
      - 0
      - equivalent
-     - 189
+     - 143
      - ``make pnr``
    * - ``slv_irc_store``
-     - +1,164
-     - +48
-     - +1,469
+     - +1,168
+     - +45
+     - +1,473
      - +8
-     - 7,836
+     - 7,961
      - 0
      - equivalent
-     - 63
+     - 39
      - ``make pnr``
 
 The run time is that of the whole target for one unit, with synthesis, the
