@@ -115,12 +115,12 @@ in the output unit.
      - -208
      - not run
    * - ``slv_timing``
-     - 2,614
-     - 942
-     - 421
-     - +49
-     - +99
-     - 1,002
+     - 3,941
+     - 1,422
+     - 675
+     - +11
+     - +1
+     - 981
    * - ``slv_ingest``
      - 6,361
      - 1,510
@@ -129,12 +129,12 @@ in the output unit.
      - +35
      - 1,208
    * - ``slv_chan_store``
-     - 14,924
-     - 2,889
-     - 45,991
-     - +7
-     - -591
-     - 978
+     - 64,104
+     - 8,466
+     - 51,950
+     - +6
+     - -590
+     - 1,607
    * - ``slv_dispatch``
      - 4,324
      - 2,074
@@ -178,12 +178,12 @@ in the output unit.
      - +245
      - 914
    * - ``slv_irc``
-     - 46,463
+     - 45,461
      - 5,577
-     - 5,777
-     - +81
-     - -65
-     - 1,457
+     - 5,716
+     - +0.7
+     - -306
+     - 1,445
    * - ``slv_irc_store``
      - 3,415
      - 549
@@ -292,20 +292,30 @@ and ``slv_lane`` and are listed because the statistics records now carry the
 whitening exponent and the accumulator weights the squares of each tile.
 Neither was built for speed.
 
-The rows of ``slv_irc`` and ``slv_irc_store`` were measured at commit
-``aed6705``, which holds the drain of a dropped PRB, the scale window two bits
-wider than the accumulators, the shared arithmetic of the factorization, the
-bank roles that the whitening store takes from the channel store and its
-retag clear. Each unit was built with ``make synth SYNTH_TOP=<unit>`` and
-again with ``SYNTH_GOAL=speed``. The latest path of ``slv_irc`` is a complex
-update of the factorization, from the first product stage
-(``chol_cu_ar_s1``) into the second (``chol_cu_ri_s2``), with 81 ps to spare.
-Built for speed the unit reaches 1,457 ps, and its latest path then runs
+The rows of ``slv_irc``, ``slv_chan_store`` and ``slv_timing`` were measured
+at commit ``9712677``, whose RTL is that of ``f38bf01``. It holds the drain of
+a dropped PRB, the scale window two bits wider than the accumulators, the
+shared arithmetic of the factorization, the bounded commit hold and the
+findings of its review: the due term formed in the timing controller, a
+commit or retag that ends every claim of the covariance unit on the write
+bank, and the hold taken off the channel TUSER path. The row of
+``slv_irc_store`` was measured at commit ``aed6705``, and its RTL has not
+changed since. Each unit was built with ``make synth SYNTH_TOP=<unit>`` and
+again with ``SYNTH_GOAL=speed``.
+
+The covariance unit meets the clock by the layout estimate with 0.7 ps to
+spare and misses it by 306 ps before repair. Its latest path runs from the
+load step of the factorization into a diagonal accumulator (``chol_diag_q``).
+At commit ``aed6705``, whose covariance unit lacks only the output of the
+drain slot, it had 46,463 cells and +81 ps, with its latest path in a complex
+update of the factorization (``chol_cu_ar_s1`` to ``chol_cu_ri_s2``). A change
+that does not touch these paths thus moves the estimate by 80 ps, so the
+margin of the unit is better read from the speed build (1,445 ps) and from
+its layout, which closes with 332 ps. Built for speed, the latest path runs
 from the beat counter of the drain (``irc_issue_q``) into the first product
 stage of the column unit. At commit ``baf4d0d`` the unit had 45,646 cells and
 +105 ps, and with the wider window and the packet's noise variance 45,951
-cells and +26 ps, on a path from the load step of the factorization into a
-diagonal accumulator (``chol_diag_q``).
+cells and +26 ps.
 
 The whitening store holds eight ``fakeram7_256x256`` macros (22,015 um²),
 which are most of its area. Its bank roles and the retag now arrive at its
@@ -315,11 +325,21 @@ the valid bits of a bank. Its slack by the estimate fell from 627 to 103 ps,
 and 245 ps are missing before repair. The layout closes this path with more
 than a nanosecond to spare (see Covariance unit and whitening store).
 
-The channel store ``slv_chan_store`` contains the covariance unit. With the
-wider scale window and the packet's noise variance it had 61,455 cells, +4 ps
-by the layout estimate and -496 ps before repair, on a path from the load
-step of the factorization into a diagonal accumulator, against 63,041 cells
-and +0.1 ps on the RTL before that change.
+The channel store ``slv_chan_store`` contains the covariance unit, and its
+latest path is a complex update of the factorization in that unit, with 6 ps
+to spare. Built for speed it reaches 1,607 ps, limited by a path from the
+channel TUSER to the clear enable of the whitening store (``s_ch_tuser[8]`` to
+``cs_ws_clr_en``, 16 cells). At commit ``aed6705``, before the review findings
+of the commit hold, it had 63,224 cells and +56 ps. With the wider scale
+window and the packet's noise variance it had 61,455 cells, +4 ps and -496 ps
+before repair, against 63,041 cells and +0.1 ps on the RTL before that
+change.
+
+The timing controller grew from 2,614 to 3,941 cells since commit
+``5dcadef``, mostly with the deadline checks stamped to the cycle. Its
+latest path runs from the symbol index of the ingest to the time stamp that
+it selects (``ing_ts_sym[3]`` to ``tm_ts[3]``), which gets 0.40 of the period
+from input to output. Built for speed it reaches 981 ps.
 
 .. list-table:: Latest path of the layout estimate
    :header-rows: 1
@@ -333,17 +353,17 @@ and +0.1 ps on the RTL before that change.
      - ``s_apb_prdata[24]``
      - 15
    * - ``slv_timing``
-     - ``ing_ts_sym[0]``
-     - ``tm_ts[34]``
-     - 6
+     - ``ing_ts_sym[3]``
+     - ``tm_ts[3]``
+     - 7
    * - ``slv_ingest``
      - ``s_re_tuser[3]``
      - ``ing_issue``
      - 11
    * - ``slv_chan_store``
-     - ``u_nrec.nrec_norm_s1[8]``
-     - ``u_nrec.nrec_product_s2[26]``
-     - 44
+     - ``u_irc.u_chol.chol_cu_ai_s1[5]``
+     - ``u_irc.u_chol.chol_cu_ii_s2[43]``
+     - 43
    * - ``slv_dispatch``
      - ``ing_tile_desc[55]``
      - ``dsp_can_issue``
@@ -369,9 +389,9 @@ and +0.1 ps on the RTL before that change.
      - ``g_lane[1].u_lane.out_lane_slot_q[0][213]``
      - 22
    * - ``slv_irc``
-     - ``u_chol.chol_cu_ar_s1[0]``
-     - ``u_chol.chol_cu_ri_s2[43]``
-     - 43
+     - ``u_chol.chol_load_step_q[1]``
+     - ``u_chol.chol_diag_q[0][43]``
+     - 46
    * - ``slv_irc_store``
      - ``ws_wr_prb[8]``
      - ``ws_valid_q[0][22]``
@@ -531,8 +551,8 @@ Units above 40,000 cells
 ``slv_output`` synthesizes to 40,129 cells for layout. It is only just over
 the limit, so it is laid out whole.
 
-The covariance unit ``slv_irc`` (45,239 cells for layout) and the channel
-store that contains it (60,893 cells) are laid out whole as well, and both
+The covariance unit ``slv_irc`` (44,712 cells for layout) and the channel
+store that contains it (60,375 cells) are laid out whole as well, and both
 pass (see Covariance unit and whitening store).
 
 .. list-table:: Sub-units laid out in place of a large unit
@@ -766,17 +786,37 @@ Covariance unit and whitening store
 The covariance unit ``slv_irc`` is laid out whole, so it holds all of its own
 paths, and its sub-units ``slv_irc_chol``, ``slv_irc_rsqrt`` and
 ``slv_irc_wcol`` are not laid out alone. Its worst path after routing is a
-complex update of the factorization, from one product stage to the next
-(``u_chol.chol_cu_bi_im_s1[1]`` to ``u_chol.chol_cu_ri_s2[43]``, +386 ps at
-WC). Its worst path from input to output runs from the channel TUSER to the
-clear address of the whitening store (``irc_in_user[8]`` to
-``ws_clr_prb[0]``, +393 ps). At commit ``baf4d0d`` these paths had +329 and
-+340 ps, the first ending at ``u_chol.chol_im_q``.
+complex update of the factorization (``u_chol.chol_cu_dst_s2[2]`` to
+``u_chol.chol_im_q[5][42]``, +332 ps at WC), and its worst path from input to
+output runs from the channel TUSER to the clear enable of the whitening store
+(``irc_in_user[12]`` to ``ws_clr_en``, +339 ps). At commit ``aed6705`` the
+same two kinds of path had +386 and +393 ps, and at commit ``baf4d0d`` +329
+and +340 ps.
+
 Inside the channel store the unit's inputs come after the admission logic,
 and the worst setup slack at WC of ``slv_chan_store`` (+104 ps) is on that
-kind of path, from ``s_ch_tuser[13]`` to ``cs_ws_clr_prb[0]``. It is the
-smallest setup margin of the four new layouts. The hold slack of 3 ps at BC
-of the channel store is the smallest hold margin of all laid-out units.
+kind of path, from ``s_ch_tuser[6]`` to ``cs_ws_clr_en``. Its worst path
+from register to register is in the column unit of the covariance unit
+(``u_irc.irc_issue_q[2]`` to ``u_irc.u_wcol.g_row[1].g_elem[1].wcol_rr_s1[30]``,
++155 ps). The hold slack of the channel store at BC is 4.8 ps. Its worst hold
+path runs between two registers of the column unit, and the repair after
+clock tree synthesis needs the hook of ``syn/hold_repair.tcl`` for 3,564 of
+its endpoints.
+
+At commit ``aed6705``, before the review findings of the commit hold, the
+layout of the channel store missed hold at BC by 4.3 ps, from the write data
+register ``cs_wr_data_s1[61]`` to the data pin ``wd_in[61]`` of the macro
+``g_macro[7].u_ram.g_macro.u_macro``, so ``make pnr`` failed on it. The
+repair after global routing left no endpoint under 1.4 ps of hold slack,
+and the parasitics of the detailed routes took more than that from this one. The macro asks for 50 ps of
+hold time on top of the clock uncertainty, so its data pins have the
+longest hold paths of the unit. On a copy of the tree with a hold margin of
+10 ps in the repair (``HOLD_SLACK_MARGIN`` and ``-hold_margin`` of the hook)
+the same RTL passed with 8.8 ps of hold slack at BC and 737 more cells. The
+margin is not in ``syn/config.mk``, because every other unit was laid out
+without it. The channel store passes at commit ``9712677`` with a margin
+of 4.8 ps, which is about what detailed routing took from the failing
+endpoint, so a later change to the unit can fail in the same way.
 
 The whitening store ``slv_irc_store`` holds a 266-bit entry per PRB in two
 banks, each split by PRB into two halves of 256 entries and each entry into
@@ -813,11 +853,10 @@ Layout results
 
 Cells and area are those of the routed layout, with the hold buffers and tap
 cells and without the fill. Utilization is that area over the core area.
-Slacks are in ps. ``slv_dispatch``, ``slv_timing``, ``slv_chan_store`` and
-``slv_ingest`` were measured by one call of ``make pnr NUM_CORES=2`` with
-``PNR_UNITS`` set to the fourteen units of the list at that time. Commits
-were made while it ran, so their sources are of commit ``76fe9fe`` and
-``da5fd68``, as ``tools/logs/pnr.txt`` gives for each unit. ``slv_host`` and
+Slacks are in ps. ``slv_dispatch`` was measured by one call of
+``make pnr NUM_CORES=2`` with ``PNR_UNITS`` set to the fourteen units of the
+list at that time, on the RTL of commit ``76fe9fe``, as
+``tools/logs/pnr.txt`` gives for each unit. ``slv_host`` and
 ``slv_output``, which changed since with the count of dropped records and the
 reset of TKEEP and TLAST, were laid out again by
 ``make pnr PNR_UNITS="slv_host slv_output" NUM_CORES=2`` at commit
@@ -861,22 +900,29 @@ at 50 %. It closes with +90 ps of setup and +51 ps of hold slack at WC and
 violation and an equivalent netlist, in 134 s. Its worst setup paths at WC
 are +154 ps from register to register and +90 ps from the shift selects.
 
-The rows of ``slv_ingest`` and ``slv_chan_store`` were measured by one call
-of ``make pnr NUM_CORES=2`` with
+The row of ``slv_ingest`` was measured by one call of
+``make pnr NUM_CORES=2`` with
 ``PNR_UNITS="slv_irc slv_irc_store slv_ingest slv_chan_store"`` at commit
 ``baf4d0d``, which adds the interference rejection. The call took 11 min 8 s
-and at most 2.1 GB of memory. These rows replace those of the earlier RTL,
-which are kept in ``tools/logs/pnr.txt``. With the whitening the ingest has
-3.8 times the cells for layout of its former row, and the channel store,
-which now contains the covariance unit, 3.9 times.
+and at most 2.1 GB of memory. With the whitening the ingest has 3.8 times the
+cells for layout of its former row, and the channel store, which now
+contains the covariance unit, had 3.9 times.
 
-The rows of ``slv_irc`` and ``slv_irc_store`` were measured by
+The row of ``slv_irc_store`` was measured by
 ``make pnr PNR_UNITS="slv_irc slv_irc_store" NUM_CORES=3`` at commit
 ``aed6705``, after the drain of a dropped PRB, the wider scale window, the
-shared arithmetic, the bank roles and the retag clear. The call took 3 min
-5 s and at most 1.5 GB of memory. Both units pass. At commit ``baf4d0d`` the
-covariance unit had 57,939 cells after routing and +329 ps of setup slack at
-WC, and the whitening store 12,388 cells and +1,164 ps.
+shared arithmetic, the bank roles and the retag clear, in 3 min 5 s and at
+most 1.5 GB of memory for both units. The rows of ``slv_chan_store`` and
+``slv_timing`` were measured by
+``make pnr PNR_UNITS="slv_chan_store slv_timing" NUM_CORES=3`` at commit
+``9712677``, whose RTL is that of ``f38bf01``, in 3 min 24 s and at most
+2.0 GB, and the row of ``slv_irc`` by ``make pnr PNR_UNITS=slv_irc
+NUM_CORES=3`` at the same commit, in 1 min 49 s and 1.5 GB. Every unit
+passes. The rows of earlier runs are kept in ``tools/logs/pnr.txt``. At
+commit ``aed6705`` the covariance unit had 57,307 cells after routing and
++386 ps of setup slack at WC. At commit ``baf4d0d`` it had 57,939 cells and
++329 ps, the whitening store 12,388 cells and +1,164 ps, and the channel
+store 102,089 cells and +104 ps.
 
 .. list-table:: Size after routing
    :header-rows: 1
@@ -894,10 +940,10 @@ WC, and the whitening store 12,388 cells and +1,164 ps.
      - 1,462
      - 70 %
    * - ``slv_timing``
-     - 3,997
-     - 7,676
-     - 2,764
-     - 942
+     - 3,996
+     - 7,650
+     - 2,749
+     - 941
      - 63 %
    * - ``slv_host``
      - 22,723
@@ -906,10 +952,10 @@ WC, and the whitening store 12,388 cells and +1,164 ps.
      - 4,924
      - 61 %
    * - ``slv_chan_store``
-     - 60,893
-     - 102,089
-     - 22,720
-     - 55,551
+     - 60,375
+     - 105,019
+     - 25,893
+     - 55,723
      - 48 %
    * - ``slv_ingest``
      - 24,762
@@ -1020,11 +1066,11 @@ WC, and the whitening store 12,388 cells and +1,164 ps.
      - 1,072
      - 43 %
    * - ``slv_irc``
-     - 45,239
-     - 57,307
-     - 6,644
-     - 6,668
-     - 52 %
+     - 44,712
+     - 56,881
+     - 6,592
+     - 6,638
+     - 53 %
    * - ``slv_irc_store``
      - 3,407
      - 13,183
@@ -1056,14 +1102,14 @@ WC, and the whitening store 12,388 cells and +1,164 ps.
      - 161
      - ``make pnr``
    * - ``slv_timing``
-     - +604
-     - +51
-     - +826
-     - +8
-     - 7,400
+     - +619
+     - +53
+     - +836
+     - +7
+     - 7,375
      - 0
      - equivalent
-     - 174
+     - 33
      - ``make pnr``
    * - ``slv_host``
      - +552
@@ -1077,13 +1123,13 @@ WC, and the whitening store 12,388 cells and +1,164 ps.
      - ``make pnr``
    * - ``slv_chan_store``
      - +104
-     - +60
-     - +593
-     - +3
-     - 104,036
+     - +66
+     - +591
+     - +5
+     - 106,493
      - 0
      - equivalent
-     - 296
+     - 170
      - ``make pnr``
    * - ``slv_ingest``
      - +297
@@ -1266,14 +1312,14 @@ WC, and the whitening store 12,388 cells and +1,164 ps.
      - 90
      - ``make pnr``, misses setup at WC
    * - ``slv_irc``
-     - +386
-     - +50
-     - +729
-     - +8
-     - 61,909
+     - +332
+     - +35
+     - +702
+     - +7
+     - 61,542
      - 0
      - equivalent
-     - 143
+     - 108
      - ``make pnr``
    * - ``slv_irc_store``
      - +1,168
