@@ -916,7 +916,7 @@ most 1.5 GB of memory for both units. The rows of ``slv_chan_store`` and
 ``slv_timing`` were measured by
 ``make pnr PNR_UNITS="slv_chan_store slv_timing" NUM_CORES=3`` at commit
 ``9712677``, whose RTL is that of ``f38bf01``, in 3 min 24 s and at most
-2.0 GB, and the row of ``slv_irc`` by ``make pnr PNR_UNITS=slv_irc
+1.9 GB, and the row of ``slv_irc`` by ``make pnr PNR_UNITS=slv_irc
 NUM_CORES=3`` at the same commit, in 1 min 49 s and 1.5 GB. Every unit
 passes. The rows of earlier runs are kept in ``tools/logs/pnr.txt``. At
 commit ``aed6705`` the covariance unit had 57,307 cells after routing and
