@@ -796,9 +796,9 @@ and +340 ps.
 Inside the channel store the unit's inputs come after the admission logic,
 and the worst setup slack at WC of ``slv_chan_store`` (+104 ps) is on that
 kind of path, from ``s_ch_tuser[6]`` to ``cs_ws_clr_en``. Its worst path
-from register to register is in the column unit of the covariance unit
-(``u_irc.irc_issue_q[2]`` to ``u_irc.u_wcol.g_row[1].g_elem[1].wcol_rr_s1[30]``,
-+155 ps). The hold slack of the channel store at BC is 4.8 ps. Its worst hold
+from register to register runs from the beat counter of the drain into the
+column unit of the covariance unit (``u_irc.irc_issue_q[2]`` to
+``u_irc.u_wcol.g_row[1].g_elem[1].wcol_rr_s1[30]``, +155 ps). The hold slack of the channel store at BC is 4.8 ps. Its worst hold
 path runs between two registers of the column unit, and the repair after
 clock tree synthesis needs the hook of ``syn/hold_repair.tcl`` for 3,564 of
 its endpoints.
