@@ -206,11 +206,11 @@ in the output unit.
      - -312
      - not run
    * - ``slv_top``
-     - 5,319,342
-     - 512,048
-     - 681,483
-     - +6.0
-     - -697
+     - 5,314,377
+     - 512,069
+     - 681,859
+     - +4.4
+     - -800
      - not run
 
 The ``slv_qr`` and ``slv_top`` rows are of the real-valued QR engine. The
@@ -237,8 +237,10 @@ written as loops, the speed build (``make synth SYNTH_TOP=slv_qr
 SYNTH_GOAL=speed``) reached 2,619 ps with 1,181,464 cells, limited by the main
 leader unit's pair cycle in cycle 1 (``route_hit_q`` to ``lead_val_q``, 46
 cells). The ``slv_top`` row was measured with ``make synth NPROC=4`` at commit
-``f61a07b``, which holds the interference rejection, in 17 min 37 s and
-17.1 GB of memory. At commit ``70c0958``, before it, it had 5,185,127 cells
+``9712677``, whose RTL is that of ``f38bf01``, in 12 min 54 s and 16.9 GB of
+memory. At commit ``f61a07b``, which holds the interference rejection, it had
+5,319,342 cells and +6.0 ps in 17 min 37 s and 17.1 GB, and at commit
+``70c0958``, before the interference rejection, 5,185,127 cells
 and +0.5 ps in 25 min 35 s and 16.8 GB. At commit ``baf4d0d``,
 which adds the interference rejection to the RTL of commit ``1f52826`` (without
 the divider change below), it had 5,282,163 cells and -5 ps on a step of the
@@ -250,10 +252,17 @@ below, the netlist that the netlist test simulates had 5,332,031 cells and
 -95 ps (``make synth NPROC=2``, 34 min 46 s, 14.9 GB), with its latest path on
 a step of the EVM divider.
 
-With three engines and the interference rejection ``slv_top`` has 5,319,342
-cells, 2.1 times as many as at commit aba6642, and meets the clock by the
-layout estimate with 6 ps to spare. Its latest path runs in the QR engine of
-lane 1, from ``qr_main_pair_q`` into a follower of the tail array (53 cells).
+With three engines, the interference rejection and the bounded commit hold
+``slv_top`` has 5,314,377 cells, 2.1 times as many as at commit aba6642, and
+meets the clock by the layout estimate with 4.4 ps to spare. Its latest path
+runs from the lane start of the dispatch into the dot products of the QR
+engine's front end in lane 2 (``dsp_lane_start[2]`` to ``front_dot_q[440]``,
+40 cells). Neither unit changed since commit ``f61a07b``, where the latest
+path ran in the QR engine of lane 1, from ``qr_main_pair_q`` into a follower
+of the tail array (53 cells), with 6 ps. No path of the commit hold is among
+the latest paths. The hold from the channel store gates the commit of the
+timing controller in the same cycle as the commit reaches the other units,
+so only this flat estimate times that path from end to end.
 Before the interference rejection, at commit ``70c0958``, it had 5,185,127
 cells and 0.5 ps to spare, and its four latest paths lay in the QR engine of
 lane 2 with 0.5 to 11 ps of slack. At commit ``88a075c``, before the statistics divider registered
@@ -405,19 +414,26 @@ from input to output. Built for speed it reaches 981 ps.
      - ``lq_sig_acc_q[279]``
      - 46
    * - ``slv_top``
-     - ``g_lane[1].u_lane.u_qr.qr_main_pair_q``
-     - ``g_lane[1].u_lane.u_qr.u_tail_cols.u_followers.col_pair_q[35][31]``
-     - 53
+     - ``u_dispatch.dsp_lane_start[2]``
+     - ``g_lane[2].u_lane.u_qr.u_front.front_dot_q[440]``
+     - 40
 
 Open timing misses
 ------------------
 
 ``slv_top`` meets 2.713 ns at the slow corner by the layout estimate with
-6 ps to spare (``make synth NPROC=4`` at commit ``f61a07b``). Its latest
-path runs from the engine's control register ``qr_main_pair_q`` into a
-follower of the tail array (53 cells), and at commit ``70c0958`` with 0.5 ps
-it ran from ``qr_main_idx_q`` (46 cells), one of the control paths of the engine
-that no laid-out sub-unit holds (see Units above 40,000 cells). The step of
+4.4 ps to spare (``make synth NPROC=4`` at commit ``9712677``). Its latest
+path runs from the lane start of the dispatch into the front end of the QR
+engine (40 cells). The layout of ``slv_qr_front`` holds the part of it from
+``front_in_valid``, with 205 ps to spare against a port delay of 814 ps, and
+no layout holds the whole path. In the estimate one net of the path drives
+37 pins from a small inverter, with a slew of 579 ps, and the layout will
+buffer it. At commit
+``f61a07b`` the latest path ran from the engine's control register
+``qr_main_pair_q`` into a follower of the tail array (53 cells, 6 ps), and
+at commit ``70c0958`` with 0.5 ps it ran from ``qr_main_idx_q`` (46 cells),
+one of the control paths of the engine that no laid-out sub-unit holds (see
+Units above 40,000 cells). The step of
 the statistics dividers, the latest path at commit ``88a075c`` with -61 ps
 and before that the EVM divider's with -71 ps, is no longer among the latest
 paths of the estimate. A divider now registers its trial difference for both
