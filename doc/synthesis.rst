@@ -421,28 +421,27 @@ from input to output. Built for speed it reaches 981 ps.
 Open timing misses
 ------------------
 
-``slv_top`` meets 2.713 ns at the slow corner by the layout estimate with
-4.4 ps to spare (``make synth NPROC=4`` at commit ``9712677``). Its latest
-path runs from the lane start of the dispatch into the front end of the QR
-engine (40 cells). The layout of ``slv_qr_front`` holds the part of it from
+``slv_top`` meets 2.713 ns at the slow corner by the layout estimate with 4.4
+ps to spare (``make synth NPROC=4`` at commit ``9712677``). Its latest path
+runs from the lane start of the dispatch into the front end of the QR engine
+(40 cells). The layout of ``slv_qr_front`` holds the part of it from
 ``front_in_valid``, with 205 ps to spare against a port delay of 814 ps, and
-no layout holds the whole path. In the estimate one net of the path drives
-37 pins from a small inverter, with a slew of 579 ps, and the layout will
-buffer it. At commit
-``f61a07b`` the latest path ran from the engine's control register
-``qr_main_pair_q`` into a follower of the tail array (53 cells, 6 ps), and
-at commit ``70c0958`` with 0.5 ps it ran from ``qr_main_idx_q`` (46 cells),
-one of the control paths of the engine that no laid-out sub-unit holds (see
-Units above 40,000 cells). The step of
-the statistics dividers, the latest path at commit ``88a075c`` with -61 ps
-and before that the EVM divider's with -71 ps, is no longer among the latest
-paths of the estimate. A divider now registers its trial difference for both
-outcomes of a quotient bit, so the borrow of the subtraction no longer drives
-the select of the remainder in the same cycle. ``slv_top`` has not been built
-with a higher effort or for speed, so its margin beyond the estimate is not
-known. No row of the table of size and setup slack misses by the layout
-estimate. Before the new engine the shortest margins were those of
-``slv_kbest`` (0 ps) and ``slv_top`` (1 ps) at commit afcfb3b.
+no layout holds the whole path. In the estimate one net of the path drives 37
+pins from a small inverter, with a slew of 579 ps, and the layout will buffer
+it. At commit ``f61a07b`` the latest path ran from the engine's control
+register ``qr_main_pair_q`` into a follower of the tail array (53 cells, 6
+ps), and at commit ``70c0958`` with 0.5 ps it ran from ``qr_main_idx_q`` (46
+cells), one of the control paths of the engine that no laid-out sub-unit holds
+(see Units above 40,000 cells). The step of the statistics dividers, the
+latest path at commit ``88a075c`` with -61 ps and before that the EVM
+divider's with -71 ps, is no longer among the latest paths of the estimate. A
+divider now registers its trial difference for both outcomes of a quotient
+bit, so the borrow of the subtraction no longer drives the select of the
+remainder in the same cycle. ``slv_top`` has not been built with a higher
+effort or for speed, so its margin beyond the estimate is not known. No row of
+the table of size and setup slack misses by the layout estimate. Before the
+new engine the shortest margins were those of ``slv_kbest`` (0 ps) and
+``slv_top`` (1 ps) at commit afcfb3b.
 
 The real-valued QR engine alone meets the clock by the layout estimate with
 2 ps to spare, and its netlist before repair misses it by 640 ps. Built for
@@ -809,29 +808,29 @@ output runs from the channel TUSER to the clear enable of the whitening store
 same two kinds of path had +386 and +393 ps, and at commit ``baf4d0d`` +329
 and +340 ps.
 
-Inside the channel store the unit's inputs come after the admission logic,
-and the worst setup slack at WC of ``slv_chan_store`` (+104 ps) is on that
-kind of path, from ``s_ch_tuser[6]`` to ``cs_ws_clr_en``. Its worst path
-from register to register runs from the beat counter of the drain into the
-column unit of the covariance unit (``u_irc.irc_issue_q[2]`` to
-``u_irc.u_wcol.g_row[1].g_elem[1].wcol_rr_s1[30]``, +155 ps). The hold slack of the channel store at BC is 4.8 ps. Its worst hold
-path runs between two registers of the column unit, and the repair after
-clock tree synthesis needs the hook of ``syn/hold_repair.tcl`` for 3,564 of
-its endpoints.
+Inside the channel store the unit's inputs come after the admission logic, and
+the worst setup slack at WC of ``slv_chan_store`` (+104 ps) is on that kind of
+path, from ``s_ch_tuser[6]`` to ``cs_ws_clr_en``. Its worst path from register
+to register runs from the beat counter of the drain into the column unit of
+the covariance unit (``u_irc.irc_issue_q[2]`` to
+``u_irc.u_wcol.g_row[1].g_elem[1].wcol_rr_s1[30]``, +155 ps). The hold slack
+of the channel store at BC is 4.8 ps. Its worst hold path runs between two
+registers of the column unit, and the repair after clock tree synthesis needs
+the hook of ``syn/hold_repair.tcl`` for 3,564 of its endpoints.
 
 At commit ``aed6705``, before the review findings of the commit hold, the
 layout of the channel store missed hold at BC by 4.3 ps, from the write data
 register ``cs_wr_data_s1[61]`` to the data pin ``wd_in[61]`` of the macro
-``g_macro[7].u_ram.g_macro.u_macro``, so ``make pnr`` failed on it. The
-repair after global routing left no endpoint under 1.4 ps of hold slack,
-and the parasitics of the detailed routes took more than that from this one. The macro asks for 50 ps of
-hold time on top of the clock uncertainty, so its data pins have the
-longest hold paths of the unit. On a copy of the tree with a hold margin of
-10 ps in the repair (``HOLD_SLACK_MARGIN`` and ``-hold_margin`` of the hook)
-the same RTL passed with 8.8 ps of hold slack at BC and 737 more cells. The
-margin is not in ``syn/config.mk``, because every other unit was laid out
-without it. The channel store passes at commit ``9712677`` with a margin
-of 4.8 ps, which is about what detailed routing took from the failing
+``g_macro[7].u_ram.g_macro.u_macro``, so ``make pnr`` failed on it. The repair
+after global routing left no endpoint under 1.4 ps of hold slack, and the
+parasitics of the detailed routes took more than that from this one. The macro
+asks for 50 ps of hold time on top of the clock uncertainty, so its data pins
+need the longest delay for hold in the unit. On a copy of the tree with a hold
+margin of 10 ps in the repair (``HOLD_SLACK_MARGIN`` and ``-hold_margin`` of
+the hook) the same RTL passed with 8.8 ps of hold slack at BC and 737 more
+cells. The margin is not in ``syn/config.mk``, because every other unit was
+laid out without it. The channel store passes at commit ``9712677`` with a
+margin of 4.8 ps, which is about what detailed routing took from the failing
 endpoint, so a later change to the unit can fail in the same way.
 
 The whitening store ``slv_irc_store`` holds a 266-bit entry per PRB in two
