@@ -115,12 +115,12 @@ in the output unit.
      - -208
      - not run
    * - ``slv_timing``
-     - 2,614
-     - 942
-     - 421
-     - +49
-     - +99
-     - 1,002
+     - 3,941
+     - 1,422
+     - 675
+     - +11
+     - +1
+     - 981
    * - ``slv_ingest``
      - 6,361
      - 1,510
@@ -129,12 +129,12 @@ in the output unit.
      - +35
      - 1,208
    * - ``slv_chan_store``
-     - 14,924
-     - 2,889
-     - 45,991
-     - +7
-     - -591
-     - 978
+     - 64,104
+     - 8,466
+     - 51,950
+     - +6
+     - -590
+     - 1,607
    * - ``slv_dispatch``
      - 4,324
      - 2,074
@@ -178,19 +178,19 @@ in the output unit.
      - +245
      - 914
    * - ``slv_irc``
-     - 45,646
-     - 5,578
-     - 5,743
-     - +105
-     - -96
-     - not run
+     - 45,461
+     - 5,577
+     - 5,716
+     - +0.7
+     - -306
+     - 1,445
    * - ``slv_irc_store``
-     - 3,525
-     - 550
-     - 22,462
-     - +627
-     - -57
-     - not run
+     - 3,415
+     - 549
+     - 22,458
+     - +103
+     - -245
+     - 847
    * - ``slv_stats_acc``
      - 10,323
      - 2,984
@@ -206,11 +206,11 @@ in the output unit.
      - -312
      - not run
    * - ``slv_top``
-     - 5,319,342
-     - 512,048
-     - 681,483
-     - +6.0
-     - -697
+     - 5,314,377
+     - 512,069
+     - 681,859
+     - +4.4
+     - -800
      - not run
 
 The ``slv_qr`` and ``slv_top`` rows are of the real-valued QR engine. The
@@ -237,8 +237,10 @@ written as loops, the speed build (``make synth SYNTH_TOP=slv_qr
 SYNTH_GOAL=speed``) reached 2,619 ps with 1,181,464 cells, limited by the main
 leader unit's pair cycle in cycle 1 (``route_hit_q`` to ``lead_val_q``, 46
 cells). The ``slv_top`` row was measured with ``make synth NPROC=4`` at commit
-``f61a07b``, which holds the interference rejection, in 17 min 37 s and
-17.1 GB of memory. At commit ``70c0958``, before it, it had 5,185,127 cells
+``9712677``, whose RTL is that of ``f38bf01``, in 12 min 54 s and 16.9 GB of
+memory. At commit ``f61a07b``, which holds the interference rejection, it had
+5,319,342 cells and +6.0 ps in 17 min 37 s and 17.1 GB, and at commit
+``70c0958``, before the interference rejection, 5,185,127 cells
 and +0.5 ps in 25 min 35 s and 16.8 GB. At commit ``baf4d0d``,
 which adds the interference rejection to the RTL of commit ``1f52826`` (without
 the divider change below), it had 5,282,163 cells and -5 ps on a step of the
@@ -250,10 +252,17 @@ below, the netlist that the netlist test simulates had 5,332,031 cells and
 -95 ps (``make synth NPROC=2``, 34 min 46 s, 14.9 GB), with its latest path on
 a step of the EVM divider.
 
-With three engines and the interference rejection ``slv_top`` has 5,319,342
-cells, 2.1 times as many as at commit aba6642, and meets the clock by the
-layout estimate with 6 ps to spare. Its latest path runs in the QR engine of
-lane 1, from ``qr_main_pair_q`` into a follower of the tail array (53 cells).
+With three engines, the interference rejection and the bounded commit hold
+``slv_top`` has 5,314,377 cells, 2.1 times as many as at commit aba6642, and
+meets the clock by the layout estimate with 4.4 ps to spare. Its latest path
+runs from the lane start of the dispatch into the dot products of the QR
+engine's front end in lane 2 (``dsp_lane_start[2]`` to ``front_dot_q[440]``,
+40 cells). Neither unit changed since commit ``f61a07b``, where the latest
+path ran in the QR engine of lane 1, from ``qr_main_pair_q`` into a follower
+of the tail array (53 cells), with 6 ps. No path of the commit hold is among
+the latest paths. The hold from the channel store gates the commit of the
+timing controller in the same cycle as the commit reaches the other units,
+so only this flat estimate times that path from end to end.
 Before the interference rejection, at commit ``70c0958``, it had 5,185,127
 cells and 0.5 ps to spare, and its four latest paths lay in the QR engine of
 lane 2 with 0.5 to 11 ps of slack. At commit ``88a075c``, before the statistics divider registered
@@ -285,25 +294,61 @@ not synthesized again after that change. At commit eae4b94, the first with the d
 2,291,693 cells and +64 ps, and before the detection order, at commit bae3609,
 2,056,684 cells and +39 ps.
 
-The rows of ``slv_irc``, ``slv_irc_store``, ``slv_stats_acc`` and
-``slv_lane_quality`` were measured at commit ``baf4d0d``, the commit that adds
-the interference rejection, each with ``make synth SYNTH_TOP=<unit> NPROC=2``.
-The statistics accumulator and the lane quality unit are sub-units of
-``slv_stats`` and ``slv_lane`` and are listed because the statistics records
-now carry the whitening exponent and the accumulator weights the squares of
-each tile. The whitening store holds eight ``fakeram7_256x256`` macros
-(22,015 um²), which are most of its area. The latest path of ``slv_irc`` runs
-from the beat counter of the drain (``irc_issue_q``) into the first product
-stage of the column unit. None of the four was built for speed.
+The rows of ``slv_stats_acc`` and ``slv_lane_quality`` were measured at
+commit ``baf4d0d``, the commit that adds the interference rejection, each with
+``make synth SYNTH_TOP=<unit> NPROC=2``. They are sub-units of ``slv_stats``
+and ``slv_lane`` and are listed because the statistics records now carry the
+whitening exponent and the accumulator weights the squares of each tile.
+Neither was built for speed.
 
-The factorization's scale window was later made two bits wider and its noise
-variance taken from the packet's start beat. On that RTL ``slv_irc`` has
-45,951 cells, +26 ps by the layout estimate and -100 ps before repair, with
-its latest path from the load step of the factorization into a diagonal
-accumulator (``chol_diag_q``), and ``slv_chan_store`` has 61,455 cells, +4 ps
-and -496 ps on the same kind of path. The RTL before the change gave 45,646
-cells and +105 ps, and 63,041 cells and +0.1 ps, in the same runs. Neither
-was laid out again.
+The rows of ``slv_irc``, ``slv_chan_store`` and ``slv_timing`` were measured
+at commit ``9712677``, whose RTL is that of ``f38bf01``. It holds the drain of
+a dropped PRB, the scale window two bits wider than the accumulators, the
+shared arithmetic of the factorization, the bounded commit hold and the
+findings of its review: the due term formed in the timing controller, a
+commit or retag that ends every claim of the covariance unit on the write
+bank, and the hold taken off the channel TUSER path. The row of
+``slv_irc_store`` was measured at commit ``aed6705``, and its RTL has not
+changed since. Each unit was built with ``make synth SYNTH_TOP=<unit>`` and
+again with ``SYNTH_GOAL=speed``.
+
+The covariance unit meets the clock by the layout estimate with 0.7 ps to
+spare and misses it by 306 ps before repair. Its latest path runs from the
+load step of the factorization into a diagonal accumulator (``chol_diag_q``).
+At commit ``aed6705``, whose covariance unit lacks only the output of the
+drain slot, it had 46,463 cells and +81 ps, with its latest path in a complex
+update of the factorization (``chol_cu_ar_s1`` to ``chol_cu_ri_s2``). A change
+that does not touch these paths thus moves the estimate by 80 ps, so the
+margin of the unit is better read from the speed build (1,445 ps) and from
+its layout, which closes with 332 ps. Built for speed, the latest path runs
+from the beat counter of the drain (``irc_issue_q``) into the first product
+stage of the column unit. At commit ``baf4d0d`` the unit had 45,646 cells and
++105 ps, and with the wider window and the packet's noise variance 45,951
+cells and +26 ps.
+
+The whitening store holds eight ``fakeram7_256x256`` macros (22,015 um²),
+which are most of its area. Its bank roles and the retag now arrive at its
+ports, so the latest path runs from the write PRB, which arrives at 0.30 of
+the period, through the decode of the write, the clear and the retag into
+the valid bits of a bank. Its slack by the estimate fell from 627 to 103 ps,
+and 245 ps are missing before repair. The layout closes this path with more
+than a nanosecond to spare (see Covariance unit and whitening store).
+
+The channel store ``slv_chan_store`` contains the covariance unit, and its
+latest path is a complex update of the factorization in that unit, with 6 ps
+to spare. Built for speed it reaches 1,607 ps, limited by a path from the
+channel TUSER to the clear enable of the whitening store (``s_ch_tuser[8]`` to
+``cs_ws_clr_en``, 16 cells). At commit ``aed6705``, before the review findings
+of the commit hold, it had 63,224 cells and +56 ps. With the wider scale
+window and the packet's noise variance it had 61,455 cells, +4 ps and -496 ps
+before repair, against 63,041 cells and +0.1 ps on the RTL before that
+change.
+
+The timing controller grew from 2,614 to 3,941 cells since commit
+``5dcadef``, mostly with the deadline checks stamped to the cycle. Its
+latest path runs from the symbol index of the ingest to the time stamp that
+it selects (``ing_ts_sym[3]`` to ``tm_ts[3]``), which gets 0.40 of the period
+from input to output. Built for speed it reaches 981 ps.
 
 .. list-table:: Latest path of the layout estimate
    :header-rows: 1
@@ -317,17 +362,17 @@ was laid out again.
      - ``s_apb_prdata[24]``
      - 15
    * - ``slv_timing``
-     - ``ing_ts_sym[0]``
-     - ``tm_ts[34]``
-     - 6
+     - ``ing_ts_sym[3]``
+     - ``tm_ts[3]``
+     - 7
    * - ``slv_ingest``
      - ``s_re_tuser[3]``
      - ``ing_issue``
      - 11
    * - ``slv_chan_store``
-     - ``u_nrec.nrec_norm_s1[8]``
-     - ``u_nrec.nrec_product_s2[26]``
-     - 44
+     - ``u_irc.u_chol.chol_cu_ai_s1[5]``
+     - ``u_irc.u_chol.chol_cu_ii_s2[43]``
+     - 43
    * - ``slv_dispatch``
      - ``ing_tile_desc[55]``
      - ``dsp_can_issue``
@@ -353,13 +398,13 @@ was laid out again.
      - ``g_lane[1].u_lane.out_lane_slot_q[0][213]``
      - 22
    * - ``slv_irc``
-     - ``irc_issue_q[1]``
-     - ``u_wcol.g_row[2].g_elem[1].wcol_ri_s1[30]``
-     - 44
+     - ``u_chol.chol_load_step_q[1]``
+     - ``u_chol.chol_diag_q[0][43]``
+     - 46
    * - ``slv_irc_store``
-     - ``ws_wr_en``
-     - ``g_macro[0].u_ram.g_macro.u_macro/addr_in[7]``
-     - 4
+     - ``ws_wr_prb[8]``
+     - ``ws_valid_q[0][22]``
+     - 8
    * - ``slv_stats_acc``
      - ``ac_u2_shift_q[1]``
      - ``ac_u3_data_q[44]``
@@ -369,28 +414,34 @@ was laid out again.
      - ``lq_sig_acc_q[279]``
      - 46
    * - ``slv_top``
-     - ``g_lane[1].u_lane.u_qr.qr_main_pair_q``
-     - ``g_lane[1].u_lane.u_qr.u_tail_cols.u_followers.col_pair_q[35][31]``
-     - 53
+     - ``u_dispatch.dsp_lane_start[2]``
+     - ``g_lane[2].u_lane.u_qr.u_front.front_dot_q[440]``
+     - 40
 
 Open timing misses
 ------------------
 
-``slv_top`` meets 2.713 ns at the slow corner by the layout estimate with
-6 ps to spare (``make synth NPROC=4`` at commit ``f61a07b``). Its latest
-path runs from the engine's control register ``qr_main_pair_q`` into a
-follower of the tail array (53 cells), and at commit ``70c0958`` with 0.5 ps
-it ran from ``qr_main_idx_q`` (46 cells), one of the control paths of the engine
-that no laid-out sub-unit holds (see Units above 40,000 cells). The step of
-the statistics dividers, the latest path at commit ``88a075c`` with -61 ps
-and before that the EVM divider's with -71 ps, is no longer among the latest
-paths of the estimate. A divider now registers its trial difference for both
-outcomes of a quotient bit, so the borrow of the subtraction no longer drives
-the select of the remainder in the same cycle. ``slv_top`` has not been built
-with a higher effort or for speed, so its margin beyond the estimate is not
-known. No row of the table of size and setup slack misses by the layout
-estimate. Before the new engine the shortest margins were those of
-``slv_kbest`` (0 ps) and ``slv_top`` (1 ps) at commit afcfb3b.
+``slv_top`` meets 2.713 ns at the slow corner by the layout estimate with 4.4
+ps to spare (``make synth NPROC=4`` at commit ``9712677``). Its latest path
+runs from the lane start of the dispatch into the front end of the QR engine
+(40 cells). The layout of ``slv_qr_front`` holds the part of it from
+``front_in_valid``, with 205 ps to spare against a port delay of 814 ps, and
+no layout holds the whole path. In the estimate one net of the path drives 37
+pins from a small inverter, with a slew of 579 ps, and the layout will buffer
+it. At commit ``f61a07b`` the latest path ran from the engine's control
+register ``qr_main_pair_q`` into a follower of the tail array (53 cells, 6
+ps), and at commit ``70c0958`` with 0.5 ps it ran from ``qr_main_idx_q`` (46
+cells), one of the control paths of the engine that no laid-out sub-unit holds
+(see Units above 40,000 cells). The step of the statistics dividers, the
+latest path at commit ``88a075c`` with -61 ps and before that the EVM
+divider's with -71 ps, is no longer among the latest paths of the estimate. A
+divider now registers its trial difference for both outcomes of a quotient
+bit, so the borrow of the subtraction no longer drives the select of the
+remainder in the same cycle. ``slv_top`` has not been built with a higher
+effort or for speed, so its margin beyond the estimate is not known. No row of
+the table of size and setup slack misses by the layout estimate. Before the
+new engine the shortest margins were those of ``slv_kbest`` (0 ps) and
+``slv_top`` (1 ps) at commit afcfb3b.
 
 The real-valued QR engine alone meets the clock by the layout estimate with
 2 ps to spare, and its netlist before repair misses it by 640 ps. Built for
@@ -515,8 +566,8 @@ Units above 40,000 cells
 ``slv_output`` synthesizes to 40,129 cells for layout. It is only just over
 the limit, so it is laid out whole.
 
-The covariance unit ``slv_irc`` (45,028 cells for layout) and the channel
-store that contains it (60,893 cells) are laid out whole as well, and both
+The covariance unit ``slv_irc`` (44,712 cells for layout) and the channel
+store that contains it (60,375 cells) are laid out whole as well, and both
 pass (see Covariance unit and whitening store).
 
 .. list-table:: Sub-units laid out in place of a large unit
@@ -749,24 +800,48 @@ Covariance unit and whitening store
 
 The covariance unit ``slv_irc`` is laid out whole, so it holds all of its own
 paths, and its sub-units ``slv_irc_chol``, ``slv_irc_rsqrt`` and
-``slv_irc_wcol`` are not laid out alone. Its worst path from register to
-register after routing is a complex update of the factorization
-(``u_chol.chol_cu_dst_s2`` to ``u_chol.chol_im_q``, +329 ps at WC), and its
-worst path from input to output runs from the channel TUSER to the clear
-enable of the whitening store (``irc_in_user[9]`` to ``ws_clr_en``, +340 ps).
-Inside the channel store the unit's inputs come after the admission logic,
-and the worst setup slack at WC of ``slv_chan_store`` (+104 ps) is on that
-kind of path, from ``s_ch_tuser[13]`` to ``cs_ws_clr_prb[0]``. It is the
-smallest setup margin of the four new layouts. The hold slack of 3 ps at BC
-of the channel store is the smallest hold margin of all laid-out units.
+``slv_irc_wcol`` are not laid out alone. Its worst path after routing is a
+complex update of the factorization (``u_chol.chol_cu_dst_s2[2]`` to
+``u_chol.chol_im_q[5][42]``, +332 ps at WC), and its worst path from input to
+output runs from the channel TUSER to the clear enable of the whitening store
+(``irc_in_user[12]`` to ``ws_clr_en``, +339 ps). At commit ``aed6705`` the
+same two kinds of path had +386 and +393 ps, and at commit ``baf4d0d`` +329
+and +340 ps.
+
+Inside the channel store the unit's inputs come after the admission logic, and
+the worst setup slack at WC of ``slv_chan_store`` (+104 ps) is on that kind of
+path, from ``s_ch_tuser[6]`` to ``cs_ws_clr_en``. Its worst path from register
+to register runs from the beat counter of the drain into the column unit of
+the covariance unit (``u_irc.irc_issue_q[2]`` to
+``u_irc.u_wcol.g_row[1].g_elem[1].wcol_rr_s1[30]``, +155 ps). The hold slack
+of the channel store at BC is 4.8 ps. Its worst hold path runs between two
+registers of the column unit, and the repair after clock tree synthesis needs
+the hook of ``syn/hold_repair.tcl`` for 3,564 of its endpoints.
+
+At commit ``aed6705``, before the review findings of the commit hold, the
+layout of the channel store missed hold at BC by 4.3 ps, from the write data
+register ``cs_wr_data_s1[61]`` to the data pin ``wd_in[61]`` of the macro
+``g_macro[7].u_ram.g_macro.u_macro``, so ``make pnr`` failed on it. The repair
+after global routing left no endpoint under 1.4 ps of hold slack, and the
+parasitics of the detailed routes took more than that from this one. The macro
+asks for 50 ps of hold time on top of the clock uncertainty, so its data pins
+need the longest delay for hold in the unit. On a copy of the tree with a hold
+margin of 10 ps in the repair (``HOLD_SLACK_MARGIN`` and ``-hold_margin`` of
+the hook) the same RTL passed with 8.8 ps of hold slack at BC and 737 more
+cells. The margin is not in ``syn/config.mk``, because every other unit was
+laid out without it. The channel store passes at commit ``9712677`` with a
+margin of 4.8 ps, which is about what detailed routing took from the failing
+endpoint, so a later change to the unit can fail in the same way.
 
 The whitening store ``slv_irc_store`` holds a 266-bit entry per PRB in two
 banks, each split by PRB into two halves of 256 entries and each entry into
 two macro columns, which gives eight ``fakeram7_256x256`` macros. The upper
 column holds only the top 10 bits of an entry. The valid bits of both banks
 (546) are flops. The store has little logic, and its worst setup slack at WC
-is +1,164 ps, from the read address to the valid bit of the read
-(``ws_rd_prb[2]`` to ``ws_rd_valid``).
+is +1,168 ps, from the read address to the valid bit of the read
+(``ws_rd_prb[4]`` to ``ws_rd_valid``). The write and clear of the valid bits,
+the latest path of its synthesis estimate, also starts at an input and has at
+least that slack.
 
 Passing a layout
 ~~~~~~~~~~~~~~~~
@@ -793,11 +868,10 @@ Layout results
 
 Cells and area are those of the routed layout, with the hold buffers and tap
 cells and without the fill. Utilization is that area over the core area.
-Slacks are in ps. ``slv_dispatch``, ``slv_timing``, ``slv_chan_store`` and
-``slv_ingest`` were measured by one call of ``make pnr NUM_CORES=2`` with
-``PNR_UNITS`` set to the fourteen units of the list at that time. Commits
-were made while it ran, so their sources are of commit ``76fe9fe`` and
-``da5fd68``, as ``tools/logs/pnr.txt`` gives for each unit. ``slv_host`` and
+Slacks are in ps. ``slv_dispatch`` was measured by one call of
+``make pnr NUM_CORES=2`` with ``PNR_UNITS`` set to the fourteen units of the
+list at that time, on the RTL of commit ``76fe9fe``, as
+``tools/logs/pnr.txt`` gives for each unit. ``slv_host`` and
 ``slv_output``, which changed since with the count of dropped records and the
 reset of TKEEP and TLAST, were laid out again by
 ``make pnr PNR_UNITS="slv_host slv_output" NUM_CORES=2`` at commit
@@ -841,14 +915,29 @@ at 50 %. It closes with +90 ps of setup and +51 ps of hold slack at WC and
 violation and an equivalent netlist, in 134 s. Its worst setup paths at WC
 are +154 ps from register to register and +90 ps from the shift selects.
 
-The rows of ``slv_irc``, ``slv_irc_store``, ``slv_ingest`` and
-``slv_chan_store`` were measured by one call of ``make pnr NUM_CORES=2`` with
+The row of ``slv_ingest`` was measured by one call of
+``make pnr NUM_CORES=2`` with
 ``PNR_UNITS="slv_irc slv_irc_store slv_ingest slv_chan_store"`` at commit
 ``baf4d0d``, which adds the interference rejection. The call took 11 min 8 s
-and at most 2.1 GB of memory. The ingest and channel store rows replace those
-of the earlier RTL, which are kept in ``tools/logs/pnr.txt``. With the
-whitening the ingest has 3.8 times the cells for layout of its former row, and
-the channel store, which now contains the covariance unit, 3.9 times.
+and at most 2.1 GB of memory. With the whitening the ingest has 3.8 times the
+cells for layout of its former row, and the channel store, which now
+contains the covariance unit, had 3.9 times.
+
+The row of ``slv_irc_store`` was measured by
+``make pnr PNR_UNITS="slv_irc slv_irc_store" NUM_CORES=3`` at commit
+``aed6705``, after the drain of a dropped PRB, the wider scale window, the
+shared arithmetic, the bank roles and the retag clear, in 3 min 5 s and at
+most 1.5 GB of memory for both units. The rows of ``slv_chan_store`` and
+``slv_timing`` were measured by
+``make pnr PNR_UNITS="slv_chan_store slv_timing" NUM_CORES=3`` at commit
+``9712677``, whose RTL is that of ``f38bf01``, in 3 min 24 s and at most
+1.9 GB, and the row of ``slv_irc`` by ``make pnr PNR_UNITS=slv_irc
+NUM_CORES=3`` at the same commit, in 1 min 49 s and 1.5 GB. Every unit
+passes. The rows of earlier runs are kept in ``tools/logs/pnr.txt``. At
+commit ``aed6705`` the covariance unit had 57,307 cells after routing and
++386 ps of setup slack at WC. At commit ``baf4d0d`` it had 57,939 cells and
++329 ps, the whitening store 12,388 cells and +1,164 ps, and the channel
+store 102,089 cells and +104 ps.
 
 .. list-table:: Size after routing
    :header-rows: 1
@@ -866,10 +955,10 @@ the channel store, which now contains the covariance unit, 3.9 times.
      - 1,462
      - 70 %
    * - ``slv_timing``
-     - 3,997
-     - 7,676
-     - 2,764
-     - 942
+     - 3,996
+     - 7,650
+     - 2,749
+     - 941
      - 63 %
    * - ``slv_host``
      - 22,723
@@ -878,10 +967,10 @@ the channel store, which now contains the covariance unit, 3.9 times.
      - 4,924
      - 61 %
    * - ``slv_chan_store``
-     - 60,893
-     - 102,089
-     - 22,720
-     - 55,551
+     - 60,375
+     - 105,019
+     - 25,893
+     - 55,723
      - 48 %
    * - ``slv_ingest``
      - 24,762
@@ -992,16 +1081,16 @@ the channel store, which now contains the covariance unit, 3.9 times.
      - 1,072
      - 43 %
    * - ``slv_irc``
-     - 45,028
-     - 57,939
-     - 7,018
-     - 6,697
+     - 44,712
+     - 56,881
+     - 6,592
+     - 6,638
      - 53 %
    * - ``slv_irc_store``
-     - 3,529
-     - 12,388
-     - 688
-     - 23,179
+     - 3,407
+     - 13,183
+     - 874
+     - 23,236
      - 46 %
 
 .. list-table:: Worst slack, routing and equivalence
@@ -1028,14 +1117,14 @@ the channel store, which now contains the covariance unit, 3.9 times.
      - 161
      - ``make pnr``
    * - ``slv_timing``
-     - +604
-     - +51
-     - +826
-     - +8
-     - 7,400
+     - +619
+     - +53
+     - +836
+     - +7
+     - 7,375
      - 0
      - equivalent
-     - 174
+     - 33
      - ``make pnr``
    * - ``slv_host``
      - +552
@@ -1049,13 +1138,13 @@ the channel store, which now contains the covariance unit, 3.9 times.
      - ``make pnr``
    * - ``slv_chan_store``
      - +104
-     - +60
-     - +593
-     - +3
-     - 104,036
+     - +66
+     - +591
+     - +5
+     - 106,493
      - 0
      - equivalent
-     - 296
+     - 170
      - ``make pnr``
    * - ``slv_ingest``
      - +297
@@ -1238,24 +1327,24 @@ the channel store, which now contains the covariance unit, 3.9 times.
      - 90
      - ``make pnr``, misses setup at WC
    * - ``slv_irc``
-     - +329
-     - +36
-     - +708
-     - +8
-     - 62,562
+     - +332
+     - +35
+     - +702
+     - +7
+     - 61,542
      - 0
      - equivalent
-     - 189
+     - 108
      - ``make pnr``
    * - ``slv_irc_store``
-     - +1,164
-     - +48
-     - +1,469
+     - +1,168
+     - +45
+     - +1,473
      - +8
-     - 7,836
+     - 7,961
      - 0
      - equivalent
-     - 63
+     - 39
      - ``make pnr``
 
 The run time is that of the whole target for one unit, with synthesis, the
