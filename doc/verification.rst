@@ -125,10 +125,9 @@ and the cycle after the last symbol ended. How long a commit is held depends
 on the whitening inside the covariance unit, so the model does not predict
 it. A test that watches the commits (``test_top_irc_hold.py`` sees them on
 ``irq`` with only IRQ_STATUS bit COMMIT unmasked) passes their cycles to
-``TopModel.run(..., commits=)``.
-Each due commit then takes the first observed commit at or after its due
-cycle, the banks swap at that commit, and the statistics page of the ending
-slot is placed from it. The replay applies the swap in the due cycle, which
+``TopModel.run(..., commits=)``. Each due commit then takes the first
+observed commit at or after its due cycle, the banks swap at that commit, and
+the statistics page of the ending slot is placed from it. The replay applies the swap in the due cycle, which
 leaves the banks as they are at the commit, because no channel beat may be
 taken in between. Without observed commits the due cycle stands for the
 commit.
@@ -496,20 +495,6 @@ at commit f1b00d5.
        whitened, STATUS pending and deferred through the hold, a late packet
        offered from the due cycle taken the cycle after the commit
      - pass, held 58 cycles
-   * - ``irc_retag_same_number_at_prb_start``
-     - the same capture placed where PRB 1 would start: no beat is taken in
-       the capture cycle, PRB 0 is cleared and PRBs 1 to 3, whose beats all
-       follow the retag, are whitened
-     - pass
-   * - ``irc_hold_prb_past_band``
-     - a good PRB named 273 taken whole right before the strobe: the commit
-       in the due cycle, since that PRB is not written
-     - pass
-   * - ``irc_hold_longest``
-     - a one-PRB packet taken back to back whose last tile beat falls in the
-       capture cycle: the longest hold of the channel store chapter, 62
-       cycles, within the bound
-     - pass, held 62 cycles
    * - ``plain_packet_across_strobe``
      - a plain packet across the strobe: the commit exactly in the due cycle,
        beats taken in the cycles before and after it but not in it, the
@@ -565,6 +550,20 @@ at commit f1b00d5.
        the same number, in the middle of PRB 1 of a 4-PRB packet: PRB 0 is
        cleared, PRB 1 dropped, PRBs 2 and 3 whitened
      - pass
+   * - ``irc_retag_same_number_at_prb_start``
+     - the same capture placed where PRB 1 would start: no beat is taken in
+       the capture cycle, PRB 0 is cleared and PRBs 1 to 3, whose beats all
+       follow the retag, are whitened
+     - pass
+   * - ``irc_hold_prb_past_band``
+     - a good PRB named 273 taken whole right before the strobe: the commit
+       in the due cycle, since that PRB is not written
+     - pass
+   * - ``irc_hold_longest``
+     - a one-PRB packet taken back to back whose last tile beat falls in the
+       capture cycle: the longest hold of the channel store chapter, 62
+       cycles, within the bound
+     - pass, held 62 cycles
    * - ``test_model_hold_abandons_partly_taken_prb``,
        ``test_model_hold_late_irc_start_does_not_release_abandoned_prb``,
        ``test_model_plain_beats_around_due_cycle``
