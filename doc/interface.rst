@@ -211,9 +211,10 @@ dropped until a beat with ``sop`` set.
 
 TREADY never depends on TDATA or TVALID. It depends on TUSER and TLAST, and
 through the commit condition (section Slot boundary) on TVALID and TUSER of
-the RE stream, as it did before the commit hold: the waiting first beat of
-symbol 0 makes the commit due in the cycle in which it is offered, and
-channel TREADY is low in that cycle.
+the RE stream: the waiting first beat of symbol 0 makes the commit due in the
+cycle in which it is offered, and channel TREADY is low in that cycle. TREADY
+is also low in the cycle in which the write bank is retagged, by a slot strobe
+that replaces a pending table or by a write of SLOT_NEXT.
 
 A source that drives ``cov`` and ``cexp`` to zero sends plain packets, which
 are processed as in earlier releases.
