@@ -214,7 +214,8 @@ through the commit condition (section Slot boundary) on TVALID and TUSER of
 the RE stream: the waiting first beat of symbol 0 makes the commit due in the
 cycle in which it is offered, and channel TREADY is low in that cycle. TREADY
 is also low in the cycle in which the write bank is retagged, by a slot strobe
-that replaces a pending table or by a write of SLOT_NEXT.
+that replaces a pending table or by a write of SLOT_NEXT that changes its
+number while no table is pending.
 
 A source that drives ``cov`` and ``cexp`` to zero sends plain packets, which
 are processed as in earlier releases.
