@@ -1580,9 +1580,14 @@ unit, the longest units first, so the later rows of a unit take most of their
 objects from the cache. The cover task of the proofs runs beside the lemma
 proof, and the property proofs start once the lemmas have passed.
 
-``.ci/run`` was run twice from a clean clone with an empty HOME and
-``CI=true`` after the layout units of the QR engine and the interference
-rejection joined the design. Other jobs ran on the machine during the first.
+``.ci/run`` was run from a clean clone with an empty HOME and ``CI=true``
+after the layout units of the QR engine and the interference rejection joined
+the design, and again, without ``CI=true``, which nothing in the project
+reads, at the closure of interference rejection. Other jobs
+ran on the machine during the first. In the run at ``c861e0f`` the mutants
+took 305 s for 48 rows on 8 jobs (42 killed, 2 waived, 4 proved), and the
+coverage report found 96.5% of lines, 96.8% of branches and all 77 cover
+points.
 
 .. list-table:: Runs of ``.ci/run``
    :header-rows: 1
@@ -1605,6 +1610,13 @@ rejection joined the design. Other jobs ran on the machine during the first.
      - 7 min 6 s, 199 passed and 2 expected failures
      - 146 s
      - about 1.5 min
+   * - ``c861e0f``, with the bounded commit hold and the mutant rows of
+       interference rejection
+     - 8
+     - 14 min 33 s, passed
+     - 7 min 41 s, 296 passed and 2 expected failures
+     - 132 s
+     - about 1 min
 
 In the run on two cores, lint took about 1 minute, the structural check and
 the mutants about 8 minutes together and the coverage report less than a
