@@ -1617,13 +1617,19 @@ points.
      - 7 min 41 s, 296 passed and 2 expected failures
      - 132 s
      - about 1 min
+   * - ``c861e0f``, the same
+     - 2 (``taskset``)
+     - 42 min 48 s, passed
+     - 29 min 14 s, 296 passed and 2 expected failures
+     - 515 s
+     - about 2 min
 
-In the run on two cores, lint took about 1 minute, the structural check and
-the mutants about 8 minutes together and the coverage report less than a
-minute. The run on two cores was not repeated with interference rejection.
-Its new top-level tests took 1,054 s of test time in the run on eight cores
-(the six of them among the twenty longest). Spread over two workers that is
-about 9 more minutes, an estimate that was not measured.
+In the run on two cores at ``9323ffd``, lint took about 1 minute, the
+structural check and the mutants about 8 minutes together and the coverage
+report less than a minute. In the run on two cores at ``c861e0f`` the mutants
+took 701 s for 48 rows on 2 jobs. Both two-core runs used two cores of the
+8-core machine under ``taskset``, the second while the other six cores were
+idle.
 
 The run of section Results, the former latest, took 21 minutes 57 seconds with
 ``NPROC=6`` on the shared 8-core machine. ``.ci/run`` was also run whole on
