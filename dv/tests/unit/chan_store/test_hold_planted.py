@@ -1,18 +1,9 @@
 """Planted faults of the commit hold on copies of rtl/, each of which a bound checker must stop."""
 
-import os
-import re
-import shutil
-import subprocess
-import sys
-from pathlib import Path
-
 import pytest
 
-from common import slv_runner
+from common.planted import first_failures, run_planted
 
-DV = Path(__file__).resolve().parents[3]
-RUN_LIMIT_S = 900
 CHAN_STORE_TEST = "tests/unit/chan_store/test_chan_store.py::test_chan_store"
 TIMING_TEST = "tests/unit/timing/test_timing.py::test_timing"
 
@@ -58,50 +49,12 @@ CHECKER_EDITS = {
         "!port_en || tm_wr_retag |-> !s_ch_tready);"),
 }
 
-FAILED_LINE = re.compile(r"^\[(\d+)\].*Assertion failed in (\S+)")
-
-
-def plant(rtl_copy, source, line, fault):
-    """Replace the one line of the source whose text is line, keeping its indent."""
-    target = rtl_copy / source
-    lines = target.read_text().splitlines(keepends=True)
-    hits = [index for index, text in enumerate(lines) if " ".join(text.split()) == line]
-    assert len(hits) == 1, f"{source}: the line '{line}' is found {len(hits)} times, not once"
-    text = lines[hits[0]]
-    lines[hits[0]] = text[:len(text) - len(text.lstrip())] + fault + "\n"
-    target.write_text("".join(lines))
-
-
-def first_failures(output):
-    """The assertions that failed in the first cycle with a failure, from the simulator's messages."""
-    failures = [FAILED_LINE.match(text.strip()) for text in output.splitlines() if "Assertion failed in" in text]
-    failures = [match for match in failures if match]
-    if not failures:
-        return []
-    first_time = failures[0].group(1)
-    return [match.group(2) for match in failures if match.group(1) == first_time]
-
-
 @pytest.mark.parametrize("name", list(PLANTED))
 def test_hold_planted(name):
     source, line, fault, test, assertion = PLANTED[name]
-    work = slv_runner.build_root() / "planted" / name
-    shutil.rmtree(work, ignore_errors=True)
-    rtl_copy = work / "rtl"
-    shutil.copytree(slv_runner.RTL, rtl_copy)
-    plant(rtl_copy, source, line, fault)
-    if name in CHECKER_EDITS:
-        plant(rtl_copy, *CHECKER_EDITS[name])
-    # the copy's runs count no coverage of their own
-    env = dict(os.environ, SLV_RTL_DIR=str(rtl_copy), SLV_BUILD_DIR=str(work / "build"), SLV_COVERAGE="0")
-    result = subprocess.run([sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", test], cwd=DV, env=env,
-                            capture_output=True, text=True, timeout=RUN_LIMIT_S)
-    output = result.stdout + result.stderr
-    (work / "pytest.log").write_text(output)
-    assert not re.search(r"^E\s+RuntimeError: SLV_BUILD_FAILED", output, re.MULTILINE), \
-        f"{name}: the planted copy does not build, see {work / 'pytest.log'}"
-    assert result.returncode != 0, f"{name}: {test} passes with the planted fault"
+    faults = [(source, line, fault)] + ([CHECKER_EDITS[name]] if name in CHECKER_EDITS else [])
+    output = run_planted(name, faults, test)
     failed = first_failures(output)
-    assert failed, f"{name}: {test} fails without an assertion, see {work / 'pytest.log'}"
+    assert failed, f"{name}: {test} fails without an assertion"
     assert any(text.endswith(f".{assertion}:") or text.endswith(f".{assertion}") for text in failed), \
         f"{name}: {assertion} is not among the first failed assertions {failed}"

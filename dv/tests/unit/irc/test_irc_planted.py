@@ -1,18 +1,8 @@
 """Planted faults on copies of rtl/, each of which a bound checker of the covariance unit must stop."""
 
-import os
-import re
-import shutil
-import subprocess
-import sys
-from pathlib import Path
-
 import pytest
 
-from common import slv_runner
-
-DV = Path(__file__).resolve().parents[3]
-RUN_LIMIT_S = 900
+from common.planted import failed_assertions, run_planted
 
 # name: source under rtl/, its line, the faulty line, the test that runs it, and the checker
 # instance and assertion that must stop that test first
@@ -40,34 +30,10 @@ PLANTED = {
 }
 
 
-def plant(rtl_copy, source, line, fault):
-    """Replace the one line of the source whose text is line, keeping its indent."""
-    target = rtl_copy / source
-    lines = target.read_text().splitlines(keepends=True)
-    hits = [index for index, text in enumerate(lines) if text.strip() == line]
-    assert len(hits) == 1, f"{source}: the line '{line}' is found {len(hits)} times, not once"
-    text = lines[hits[0]]
-    lines[hits[0]] = text[:len(text) - len(text.lstrip())] + fault + "\n"
-    target.write_text("".join(lines))
-
-
 @pytest.mark.parametrize("name", list(PLANTED))
 def test_irc_planted(name):
     source, line, fault, test, assertion = PLANTED[name]
-    work = slv_runner.build_root() / "planted" / name
-    shutil.rmtree(work, ignore_errors=True)
-    rtl_copy = work / "rtl"
-    shutil.copytree(slv_runner.RTL, rtl_copy)
-    plant(rtl_copy, source, line, fault)
-    # the copy's runs count no coverage of their own
-    env = dict(os.environ, SLV_RTL_DIR=str(rtl_copy), SLV_BUILD_DIR=str(work / "build"), SLV_COVERAGE="0")
-    result = subprocess.run([sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", test], cwd=DV, env=env,
-                            capture_output=True, text=True, timeout=RUN_LIMIT_S)
-    output = result.stdout + result.stderr
-    (work / "pytest.log").write_text(output)
-    assert not re.search(r"^E\s+RuntimeError: SLV_BUILD_FAILED", output, re.MULTILINE), \
-        f"{name}: the planted copy does not build, see {work / 'pytest.log'}"
-    assert result.returncode != 0, f"{name}: {test} passes with the planted fault"
-    failed = [text for text in output.splitlines() if "Assertion failed in" in text]
-    assert failed, f"{name}: {test} fails without an assertion, see {work / 'pytest.log'}"
+    output = run_planted(name, [(source, line, fault)], test)
+    failed = failed_assertions(output)
+    assert failed, f"{name}: {test} fails without an assertion"
     assert f".{assertion}:" in failed[0], f"{name}: the first failed assertion is not {assertion}: {failed[0]}"
