@@ -179,6 +179,29 @@ async def wait_re_taken(env, symbol, subcarrier, timeout_cycles=40000):
     return env.re.accepted[-1].cycle
 
 
+async def wait_drained(env):
+    """Wait until the RE and channel sources are idle and the last LLR beat has left."""
+    await env.re.wait_idle(40000)
+    await env.ch.wait_idle(40000)
+    await env.wait_llr_idle()
+
+
+async def held_commit_second_strobe(env, scenario, whitened, plain):
+    """Slot 0 with a one-PRB IRC packet whose commit is held, and a second slot strobe scheduled in the hold.
+
+    Returns the IRC packet's beats, the first strobe, the first due cycle and the second strobe.
+    """
+    await env.apb.program_slot([whitened, plain])
+    env.ch.send_packet(**scenario.packet(1, plain, 0))
+    beats = env.ch.send_irc_packet(**scenario.irc_packet(0, whitened, 0))
+    send_symbol(env, scenario, [whitened, plain], 0, 0)
+    strobe = await strobe_after(env, beats[-1])
+    due = strobe + COMMIT_DUE["strobe"]
+    second = due + SECOND_STROBE_AFTER_DUE
+    env.timer.schedule(second, slot=True)
+    return beats, strobe, due, second
+
+
 async def poll_status(env, first, last, reads):
     """STATUS read back to back, the first read completing no earlier than `first`, until `last` has passed."""
     await env.clock.wait_cycle(first - 3)
@@ -327,9 +350,7 @@ async def strobe_in_long_packet(dut, seed, trigger_beat, late_irc_packet):
     late_packets = 1 + int(late_irc_packet)
     send_symbol(env, scenario, table, 0, 0)
     strobe = await strobe_after(env, irc_prb_sections(beats)[INTERRUPTED_PRB][trigger_beat])
-    await env.re.wait_idle(40000)
-    await env.ch.wait_idle(40000)
-    await env.wait_llr_idle()
+    await wait_drained(env)
 
     due = strobe + COMMIT_DUE["strobe"]
     commit = commit_window(env, due, errors)
@@ -406,9 +427,7 @@ async def irc_hold_strobe_after_last_beat(dut):
     due = strobe + COMMIT_DUE["strobe"]
     env.ch.pacing.open_cycle = due
     late_packet = env.ch.send_irc_packet(**scenario.irc_packet(0, whitened, LATE_SLOT, covariance=other_covariance))
-    await env.re.wait_idle(40000)
-    await env.ch.wait_idle(40000)
-    await env.wait_llr_idle()
+    await wait_drained(env)
 
     commit = commit_window(env, due, errors)
     board, counters, records = await finish(env, errors)
@@ -457,9 +476,7 @@ async def plain_packet_across_strobe(dut):
     taken = await env.ch.wait_taken(beats[PLAIN_TRIGGER_BEAT])
     cocotb.start_soon(poll_status(env, taken + 1, taken + 24, status))
     strobe = await strobe_after(env, beats[PLAIN_TRIGGER_BEAT])
-    await env.re.wait_idle(40000)
-    await env.ch.wait_idle(40000)
-    await env.wait_llr_idle()
+    await wait_drained(env)
 
     due = strobe + COMMIT_DUE["strobe"]
     commit = commit_window(env, due, errors)
@@ -530,9 +547,7 @@ async def deferred_commit(dut, seed, release_before_end):
     env.ch.pacing.hold = False
     end = await wait_re_taken(env, 13, last)
     cocotb.start_soon(poll_status(env, end - 2, end + commit_hold_max() + 12, status))
-    await env.re.wait_idle(40000)
-    await env.ch.wait_idle(40000)
-    await env.wait_llr_idle()
+    await wait_drained(env)
 
     due = end + COMMIT_DUE["symbol end"]
     commit = commit_window(env, due, errors, symbol0_after=end)
@@ -618,9 +633,7 @@ async def irc_hold_waiting_symbol0(dut):
     due = strobe + COMMIT_DUE["strobe"]
     env.ch.pacing.open_cycle = due
     late_packet = env.ch.send_irc_packet(**scenario.irc_packet(0, whitened, 0, covariance=other_covariance))
-    await env.re.wait_idle(40000)
-    await env.ch.wait_idle(40000)
-    await env.wait_llr_idle()
+    await wait_drained(env)
 
     commit = commit_window(env, due, errors, symbol0_after=strobe)
     board, counters, records = await finish(env, errors)
@@ -652,24 +665,14 @@ async def irc_hold_second_slot_strobe(dut):
     env, scenario = await bring_up(dut, SEED_SECOND_STROBE)
     whitened = Allocation(0x7F0, 30, 1, layers=3, mod=QAM64, irc=True)
     plain = Allocation(0x7F1, 50, 2, layers=2, mod=QAM16)
-    table = [whitened, plain]
     errors = []
 
     # a one-PRB IRC packet whose commit is held, the table armed again, and a second slot strobe in the hold
-    await env.apb.program_slot(table)
-    env.ch.send_packet(**scenario.packet(1, plain, 0))
-    beats = env.ch.send_irc_packet(**scenario.irc_packet(0, whitened, 0))
-    send_symbol(env, scenario, table, 0, 0)
-    strobe = await strobe_after(env, beats[-1])
-    due = strobe + COMMIT_DUE["strobe"]
-    second = due + SECOND_STROBE_AFTER_DUE
-    env.timer.schedule(second, slot=True)
+    beats, strobe, due, second = await held_commit_second_strobe(env, scenario, whitened, plain)
     await env.apb.write_reg("ARM", 1)
     status = []
     cocotb.start_soon(poll_status(env, env.clock.cycle() + 4, second + 12, status))
-    await env.re.wait_idle(40000)
-    await env.ch.wait_idle(40000)
-    await env.wait_llr_idle()
+    await wait_drained(env)
 
     commit = env.watch.first_after(due)
     first = first_re(env)
@@ -896,26 +899,16 @@ async def irc_hold_second_strobe_same_number(dut):
     env, scenario = await bring_up(dut, SEED_SECOND_STROBE_SAME_NUMBER)
     whitened = Allocation(0x7F6, 30, 1, layers=3, mod=QAM64, irc=True)
     plain = Allocation(0x7F7, 50, 2, layers=2, mod=QAM16)
-    table = [whitened, plain]
     errors = []
 
     # a held commit, SLOT_NEXT loaded with the pending slot's number, the table armed again and a second slot
     # strobe in the hold, whose capture retags the write bank with the same number
-    await env.apb.program_slot(table)
-    env.ch.send_packet(**scenario.packet(1, plain, 0))
-    beats = env.ch.send_irc_packet(**scenario.irc_packet(0, whitened, 0))
-    send_symbol(env, scenario, table, 0, 0)
-    strobe = await strobe_after(env, beats[-1])
-    due = strobe + COMMIT_DUE["strobe"]
-    second = due + SECOND_STROBE_AFTER_DUE
-    env.timer.schedule(second, slot=True)
+    beats, strobe, due, second = await held_commit_second_strobe(env, scenario, whitened, plain)
     load = (await env.apb.write_reg("SLOT_NEXT", 0)).cycle + 1
     await env.apb.write_reg("ARM", 1)
     status = []
     cocotb.start_soon(poll_status(env, env.clock.cycle() + 4, second + 12, status))
-    await env.re.wait_idle(40000)
-    await env.ch.wait_idle(40000)
-    await env.wait_llr_idle()
+    await wait_drained(env)
 
     commit = env.watch.first_after(due)
     first = first_re(env)
@@ -965,26 +958,16 @@ async def irc_hold_second_strobe_late_packet(dut):
     env, scenario = await bring_up(dut, SEED_SECOND_STROBE_LATE_PACKET)
     whitened = Allocation(0x7EC, 30, 1, layers=3, mod=QAM64, irc=True)
     plain = Allocation(0x7ED, 50, 2, layers=2, mod=QAM16)
-    table = [whitened, plain]
     errors = []
 
     # a second slot strobe in the hold, and a late IRC packet offered from the first due cycle on. The admission
     # drops its beats ahead of the covariance unit, so its first handshake shows the first cycle with channel
     # TREADY high, while a plain packet would wait for the held PRB to leave the unit
-    await env.apb.program_slot(table)
-    env.ch.send_packet(**scenario.packet(1, plain, 0))
-    beats = env.ch.send_irc_packet(**scenario.irc_packet(0, whitened, 0))
-    send_symbol(env, scenario, table, 0, 0)
-    strobe = await strobe_after(env, beats[-1])
-    due = strobe + COMMIT_DUE["strobe"]
-    second = due + SECOND_STROBE_AFTER_DUE
-    env.timer.schedule(second, slot=True)
+    beats, strobe, due, second = await held_commit_second_strobe(env, scenario, whitened, plain)
     env.ch.pacing.open_cycle = due
     late_packet = env.ch.send_irc_packet(**scenario.irc_packet(0, whitened, LATE_SLOT, covariance=other_covariance))
     await env.apb.write_reg("ARM", 1)
-    await env.re.wait_idle(40000)
-    await env.ch.wait_idle(40000)
-    await env.wait_llr_idle()
+    await wait_drained(env)
 
     commit = env.watch.first_after(due)
     board, counters, records = await finish(env, errors)
