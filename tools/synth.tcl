@@ -39,6 +39,12 @@ set_thread_count $threads
 
 read_sdc $sdc
 
+# resets stay unbuffered until the layout builds their trees, where recovery and removal are timed
+set reset_ports [get_ports -quiet rst_n]
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}
+
 # keep the leader unit's copy of the step-start flag apart from the array's
 # copy, which synthesis would otherwise join with it as an equal register
 set lead_flags [get_cells -quiet {*qr_main_lead_first_q* *qr_tail_lead_first_q*}]
