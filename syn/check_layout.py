@@ -10,6 +10,8 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 CORNER_LINE = re.compile(r"corner (\S+) setup (-?[0-9.]+) hold (-?[0-9.]+)$")
 NETS_LINE = re.compile(r"nets ([0-9]+) unrouted ([0-9]+)$")
+ASYNC_LINE = re.compile(r"asynchronous pins ([0-9]+)$")
+RESET_LINE = re.compile(r"corner (\S+) recovery (-?[0-9.]+|none) removal (-?[0-9.]+|none)$")
 
 
 class ReportError(Exception):
@@ -38,25 +40,41 @@ def metric(metrics, name, path):
 
 def read_layout_check(path):
     slacks = {}
+    resets = {}
     nets = None
+    async_pins = None
     for line in path.read_text().splitlines():
         line = line.strip()
         if not line:
             continue
         corner = CORNER_LINE.match(line)
+        reset = RESET_LINE.match(line)
         count = NETS_LINE.match(line)
+        pins = ASYNC_LINE.match(line)
         if corner:
             slacks[corner.group(1)] = (float(corner.group(2)), float(corner.group(3)))
+        elif reset:
+            resets[reset.group(1)] = (reset.group(2), reset.group(3))
         elif count:
             nets = (int(count.group(1)), int(count.group(2)))
+        elif pins:
+            async_pins = int(pins.group(1))
         else:
             raise ReportError(f"{path.name}: unread line '{line}'")
     for corner in CORNERS:
         if corner not in slacks:
             raise ReportError(f"{path.name} lacks corner {corner}")
+        if async_pins and corner not in resets:
+            raise ReportError(f"{path.name} lacks recovery and removal at {corner}")
     if nets is None:
         raise ReportError(f"{path.name} lacks the net count")
-    return slacks, nets
+    if async_pins is None:
+        raise ReportError(f"{path.name} lacks the count of asynchronous pins")
+    return slacks, resets, nets
+
+
+def format_slack(slack):
+    return slack if slack == "none" else f"{float(slack):+.1f}"
 
 
 def check_unit(build, unit):
@@ -66,7 +84,7 @@ def check_unit(build, unit):
     reports = find_one(flow, "reports/asap7/*/base")
     logs = find_one(flow, "logs/asap7/*/base")
 
-    slacks, (nets, unrouted) = read_layout_check(reports / "6_layout_check.rpt")
+    slacks, resets, (nets, unrouted) = read_layout_check(reports / "6_layout_check.rpt")
 
     find_one(reports, "5_route_drc.rpt")
     route_path = logs / "5_2_route.json"
@@ -91,10 +109,22 @@ def check_unit(build, unit):
             faults.append(f"setup at {corner}")
         if hold < 0:
             faults.append(f"hold at {corner}")
+    # an asynchronous pin without a recovery or removal path means that an exception hides it
+    for corner, checks in resets.items():
+        for name, slack in zip(("recovery", "removal"), checks):
+            if slack == "none":
+                faults.append(f"{name} untimed at {corner}")
+            elif float(slack) < 0:
+                faults.append(f"{name} at {corner}")
 
     timing = ", ".join(
         f"{corner} setup {slacks[corner][0]:+.1f} hold {slacks[corner][1]:+.1f} ps" for corner in CORNERS
     )
+    if resets:
+        timing += ", " + ", ".join(
+            f"{corner} recovery {format_slack(resets[corner][0])} removal {format_slack(resets[corner][1])} ps"
+            for corner in CORNERS
+        )
     line = (
         f"{unit}: cells {cells}, area {area:.0f} um2, utilization {100 * utilization:.0f}%, "
         f"{timing}, nets {nets}, unrouted {unrouted}, DRC {drc}"

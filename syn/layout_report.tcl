@@ -22,6 +22,24 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts $report "nets $nets unrouted $unrouted"
+
+# worst recovery and removal of each corner at the asynchronous set and clear pins
+set async_pins [all_registers -async_pins]
+puts $report "asynchronous pins [llength $async_pins]"
+if {[llength $async_pins] > 0} {
+  foreach corner $::env(CORNERS) {
+    set slacks {}
+    foreach delay {max min} {
+      set paths [find_timing_paths -to $async_pins -path_delay $delay -corner $corner -group_path_count 1]
+      if {[llength $paths] == 0} {
+        lappend slacks none
+      } else {
+        lappend slacks [format %.2f [get_property [lindex $paths 0] slack]]
+      }
+    }
+    puts $report [format "corner %s recovery %s removal %s" $corner {*}$slacks]
+  }
+}
 close $report
 
 # worst setup path of each group at every corner
