@@ -37,5 +37,11 @@ ifneq ($(filter $(DESIGN_NAME),slv_qr_out slv_qr_conv_row),)
 export CORE_UTILIZATION = 28
 endif
 
+# a hold margin for slv_chan_store: detailed routing takes about 6 ps from
+# the register pairs of its column unit after the last hold repair
+ifeq ($(DESIGN_NAME),slv_chan_store)
+export HOLD_SLACK_MARGIN = 10
+endif
+
 export POST_CTS_TCL = $(DESIGN_DIR)/hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/layout_report.tcl
