@@ -163,8 +163,9 @@ increasing order, one subcarrier per beat. TUSER holds the symbol index and
 must be constant over a symbol. TLAST marks subcarrier 3,275. TREADY is low for
 a symbol's first beat until the symbol may start (see the specification,
 section Symbol framing), for the beat that completes a tile until the tile can
-be issued, and while erased tiles of an early-ended symbol are being issued.
-TREADY never depends on TDATA.
+be issued, and after an early end of a symbol up to and including the cycle
+after the issue of its last erased tile (or the cycle after the end, when no
+erased tile is left). TREADY never depends on TDATA.
 
 Channel stream
 --------------

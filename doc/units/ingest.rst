@@ -173,16 +173,23 @@ start a symbol. It never depends on TDATA. It is low only in these cases:
      - low until the strobe or the commit
    * - fourth beat of a tile with data
      - ``dsp_can_issue``
-   * - erased tiles still to issue after an early end
+   * - after an early end, up to and including the cycle after the issue of
+       the last erased tile (or the cycle after the end, when no erased tile
+       is left)
      - low
    * - a beat whose index differs from the symbol in progress
      - low, the symbol ends early
+
+The cycle after the last erased tile, or after an end that leaves no erased
+tile, does not count as a symbol in progress for a late-input event of cause
+1 (interface document, section Deadlines).
 
 Commit window
 -------------
 
 ``ing_commit_ok`` is high when no symbol is in progress, no tile is partly
-formed and no erased tile is left to issue, and one of these holds:
+formed and the ingest is not in the cycles after an early end given under
+Flow control, and one of these holds:
 ``tm_act_valid`` is low, symbol 13 of the active slot has ended, or the beat
 waiting at the port is a first beat that belongs to the next slot. It is
 combinational from ``s_re_tvalid``, ``s_re_tuser`` and ``symbol_strobe``. While
