@@ -367,7 +367,7 @@ Dropped quality records
 
 Every tile that a lane detects, erased or not, gives one quality record. The
 record reaches the statistics unit ``SLV_LANE_IN_LAT + SLV_ST_REC_LAT`` cycles
-after the tile is issued (191 cycles with the current latencies), and it
+after the tile is issued (194 cycles with the current latencies), and it
 belongs to the accumulator set of its slot number's parity. After the commit
 that ends slot ``S`` in cycle ``C``, the set of ``S`` drains for 256 cycles and
 is then closed until the page of ``S`` is placed, 2,336 cycles after the

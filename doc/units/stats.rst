@@ -64,8 +64,8 @@ Record fields
 after the tile's ``lane_start``, and ``lane_st_rec`` holds the record in that
 cycle. ``SLV_ST_REC_LAT`` is ``SLV_QR_LAT + SLV_KB_LAT + 3 * SLV_VEC_PERIOD +
 SLV_ST_Q_LAT``, with ``SLV_ST_Q_LAT`` = 15 cycles from the candidate window of
-vector 3 to the record. With the current latencies it is 188 cycles. The
-field positions are held in ``rtl/include/slv_stats.vh``.
+vector 3 to the record. With the current latencies it is 191 cycles (52 +
+94 + 30 + 15). The field positions are held in ``rtl/include/slv_stats.vh``.
 
 .. list-table:: Record, ``SLV_ST_REC_W`` = 774 bits
    :header-rows: 1
@@ -210,7 +210,7 @@ all 16 entries. A set is in one of three states:
 
 A record arrives in the cycle in which its ``lane_st_valid`` is high. The
 drain of 256 cycles covers the last tile of the slot, which is issued before
-the commit and whose record arrives ``SLV_LANE_IN_LAT + SLV_ST_REC_LAT`` (191)
+the commit and whose record arrives ``SLV_LANE_IN_LAT + SLV_ST_REC_LAT`` (194)
 cycles after its issue. A dropped record is counted as described under Dropped
 records.
 
