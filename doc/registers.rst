@@ -340,9 +340,11 @@ The three tables have the same layout, four words per entry.
      - deadline
      - cycles after the symbol strobe
 
-An entry of the pending or active table that is not valid reads as all zeros.
-A valid entry always has a nonzero PRB count, so software can tell the two
-apart.
+An entry of the active table that is not valid reads as all zeros. A valid
+active entry always has a nonzero PRB count, so software can tell the two
+apart. The pending table shows every listed entry as written, because
+validation acts only at the commit (section Capture and commit), and reads as
+all zeros for the other entries.
 
 Capture and commit
 ~~~~~~~~~~~~~~~~~~
