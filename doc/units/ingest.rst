@@ -141,8 +141,10 @@ Issue
 
 ``ing_issue`` is high for one cycle, the issue cycle ``t``. For a tile with
 data it is the handshake cycle of the tile's fourth beat (subcarrier ``4t+3``,
-also when that subcarrier is padding). For an erased tile after an early end
-it is a cycle with no beat, in which ``dsp_can_issue`` is high. ``ing_tile_y``
+also when that subcarrier is padding). An erased tile after an early end
+issues in a cycle with no beat, the first cycle with ``dsp_can_issue`` high
+that is at least three cycles after the cycle that ends the symbol, or after
+the issue of the previous erased tile. ``ing_tile_y``
 is registered at the end of cycle ``t+2``, as the tile's last RE leaves the
 whitening stages, and is valid from cycle ``t+3``, the lane's first cycle,
 until two cycles after the next issue. Vector ``v``
