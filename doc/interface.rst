@@ -149,11 +149,15 @@ Radio timer
 
 ``symbol_strobe`` marks the start of each of the 14 symbols of a slot, and
 ``slot_strobe`` marks the start of a slot. The slot strobe coincides with the
-strobe of symbol 0. Symbol ``k`` of a slot is expected on the RE stream after
-its strobe and before the next one. The detector counts strobes, not cycles,
-so a test may use a shortened symbol period as long as a symbol's REs fit in
-it. ``time_count`` is sampled on the edge that samples ``symbol_strobe`` high,
-and the value becomes the timestamp in TUSER of every LLR beat of that symbol.
+strobe of symbol 0, so ``symbol_strobe`` must be high in every cycle in which
+``slot_strobe`` is high. A slot strobe alone is not supported, because a symbol
+0 offered in its cycle or the next, after a slot that started no symbol, would
+be matched against the old slot's table. Symbol ``k`` of a slot is expected on
+the RE stream after its strobe and before the next one. The detector counts
+strobes, not cycles, so a test may use a shortened symbol period as long as a
+symbol's REs fit in it. ``time_count`` is sampled on the edge that samples
+``symbol_strobe`` high, and the value becomes the timestamp in TUSER of every
+LLR beat of that symbol.
 
 RE stream
 ---------

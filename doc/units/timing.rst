@@ -40,10 +40,9 @@ shadow was armed.
 Strobe mask and timestamps
 --------------------------
 
-The slot strobe is the strobe of symbol 0, whether or not ``symbol_strobe`` is
-high with it. Each later symbol strobe is the next symbol, up to 13. Further
-symbol strobes in the same slot, and symbol strobes before the first slot
-strobe after reset, are ignored.
+The slot strobe is the strobe of symbol 0. Each later symbol strobe is the next
+symbol, up to 13. Further symbol strobes in the same slot, and symbol strobes
+before the first slot strobe after reset, are ignored.
 
 ``tm_strobe_seen`` has bit ``s`` set when the strobe of symbol ``s`` of the
 latest strobed slot has been seen. It is all ones in the capture cycle and
