@@ -483,8 +483,9 @@ Fields that a kind does not name are 0.
    * - 4
      - LATE_CHAN
      - alloc, slot (the packet's tag)
-     - the handshake of the first beat of the packet that the channel store
-       drops as late
+     - the handshake of the packet's first beat that is dropped as late, which
+       is the start beat or, for a packet that becomes late while it streams,
+       its first beat after that
    * - 5
      - TLAST_MISSING
      - slot (active slot), symbol
