@@ -378,8 +378,10 @@ Deadlines
 Deadlines are counted in cycles of ``clk`` from the cycle in which a symbol's
 strobe is sampled high (``slot_strobe`` for symbol 0, ``symbol_strobe`` for
 symbols 1 to 13), modulo 2\ :sup:`32`. The strobe of a symbol is the one whose
-``time_count`` became the symbol's timestamp. Symbol indices 14 and 15 have no
-strobe and are never checked.
+``time_count`` became the symbol's timestamp. A symbol whose strobe has not
+been seen since reset is timed from the cycle that ends with the third rising
+edge of ``clk`` after ``rst_n`` rises, one cycle before the ports open (section
+Reset). Symbol indices 14 and 15 have no strobe and are never checked.
 
 A late-input event of cause 0 is raised when the first RE beat of a symbol is
 accepted more than IN_DEADLINE cycles after the symbol's strobe. A late-input
