@@ -60,10 +60,12 @@ tile 818 are accepted and dropped.
 
 Rows 0 and 2 are held in a register. The beat of row 1 or row 3 is written
 together with the held row as one 256-bit half, in the cycle after its
-handshake. A half is written only if every beat of the tile so far was
-accepted for writing, and the tile's valid bit is cleared with its first half
-and set with its second half. A tile whose beats are split by a swap or a
-retag can therefore never become valid. Writes go to the write bank only and
+handshake. A half is written only if every beat of the tile so far was accepted
+for writing, and the tile's valid bit is cleared with its first half and set
+with its second half. A tile whose beats are split by a swap or a retag can
+therefore never become valid. Nor can a tile whose fourth beat is taken in the
+cycle before a retag, because its second half is written in the retag cycle and
+the retag's clear of the write bank wins. Writes go to the write bank only and
 reads to the active bank only, so the single-port macros never see both in one
 cycle.
 
