@@ -110,9 +110,6 @@ all ones. The other fifteen counters wrap.
      - ``ing_ev_irc_mismatch``
      - ``ing_ev_irc_alloc``, ``ing_ev_irc_rnti``, ``ing_ev_sym``, ``ing_ev_slot``
 
-Up to nine records can arrive in one cycle, so the log ranks the arrivals with
-four bits.
-
 Interference rejection
 ----------------------
 
@@ -152,14 +149,14 @@ Event log
 The log is a circular buffer of 16 records with 5-bit read and write pointers,
 and its level is their difference. A record is stored as bits 23 to 0 of word 0
 and the RNTI (40 bits) with its 64-bit stamp. The arrivals of one cycle are
-ranked by a prefix sum over the eight kinds, lowest kind first, and an arrival
+ranked by a prefix sum over the nine kinds, lowest kind first, and an arrival
 is kept when its rank is below the room, which is 16 less the level plus 1 when
 a read of EVLOG_DATA3 removes a record in the same cycle. The kept arrivals are
 packed by rank, and entry ``e`` takes the arrival of rank ``e`` less the write
-pointer, so up to eight records are written in one cycle with no search. The
-ranks are 3 bits wide, and the kept and lost counts 4 bits, because all eight
-kinds can arrive together. The write pointer advances by the number kept and
-the read pointer by the removal.
+pointer, so up to nine records are written in one cycle with no search. The
+ranks and the kept and lost counts are 4 bits wide, because all nine kinds can
+arrive together. The write pointer advances by the number kept and the read
+pointer by the removal.
 The number refused is added to counter EVLOG_LOST and sets EVLOG_STATUS bit 8
 and IRQ_STATUS bit EVLOG_LOST at the same edge.
 
