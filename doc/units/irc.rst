@@ -586,8 +586,10 @@ With R = nvar I and loading off, the IRC path differs from the plain path
 only by the scaling of H and y by W (between 0.5 and 1) and their rounding to
 7 fraction bits, and by the exact noise reciprocal 2^(-2e). The bound below
 holds for four layers over at least 200 random tiles per modulation, with
-Rayleigh channels of rms amplitude 4.0 and SNRs of 15, 21 and 27 dB (16-QAM,
-64-QAM, 256-QAM) varied by up to 3 dB, on the 8-bit port LLRs. The study
+Rayleigh channels of rms amplitude 4.0 and SNRs (per-layer Es/N0 at each
+receive antenna) of 15, 21 and 27 dB (16-QAM, 64-QAM, 256-QAM) varied by up to
+3 dB, on the 8-bit port LLRs at LLR scales 1.0 (the study) and 2.0 (the
+acceptance test). Outside those conditions it is not claimed. The study
 figures below come from the same ``make irc-study`` run. Differences
 reach the clip value where the K-best search keeps a different list, so the
 bound is statistical. When nvar is a power of four the two paths are equal
