@@ -225,14 +225,16 @@ keeps its contents, so an unchanged schedule is re-armed by one write. An
 unarmed shadow gives an empty pending table.
 
 The pending table becomes the active table, together with the channel bank
-swap, at the data path's slot boundary (the commit). The commit waits until
-the ingest is between symbols and either no active slot exists, the active
-slot's symbol 13 has ended, or the RE beat waiting at the ingest belongs to the
-pending slot. A late symbol of the active slot that arrives after the next slot
-strobe is therefore still detected under its own slot. If a second slot strobe
-arrives before the pending table has been taken, the newer table replaces it,
-the skipped slot is counted, and the channel write bank is retagged to the
-newer slot with its valid bits cleared.
+swap, at the data path's slot boundary (the commit). The commit waits until the
+ingest is between symbols and either no active slot exists, the active slot's
+symbol 13 has ended, or the RE beat waiting at the ingest belongs to the
+pending slot. A late symbol of the active slot with an index of 1 to 13 that
+arrives after the next slot strobe is therefore still detected under its own
+slot. A symbol 0 that arrives after the next slot strobe belongs to the next
+slot (section Symbol framing), because the RE stream carries no slot number. If
+a second slot strobe arrives before the pending table has been taken, the newer
+table replaces it, the skipped slot is counted, and the channel write bank is
+retagged to the newer slot with its valid bits cleared.
 
 Descriptors are validated at commit. An entry is invalid when its layers are
 not 1 to 4, its PRB count is 0, it reaches past PRB 272, its symbol count is 0
