@@ -365,8 +365,9 @@ A listed entry ``e`` is invalid when any of the following holds:
 - layers is not 1 to 4;
 - prb_count is 0, or start_prb + prb_count is above 273;
 - sym_count is 0, or start_sym + sym_count is above 14;
-- ``e`` is 1 or more and start_prb is below start_prb + prb_count of entry
-  ``e − 1`` as written, whether or not entry ``e − 1`` is itself valid.
+- ``e`` is 1 or more and start_prb is below the largest start_prb + prb_count
+  of entries 0 to ``e − 1`` as written, whether or not those entries are
+  themselves valid.
 
 Each invalid entry adds 1 to counter INVALID_DESC at the commit and sets
 IRQ_STATUS bit INVALID_DESC. Every commit sets IRQ_STATUS bit COMMIT at the

@@ -238,9 +238,9 @@ retagged to the newer slot with its valid bits cleared.
 
 Descriptors are validated at commit. An entry is invalid when its layers are
 not 1 to 4, its PRB count is 0, it reaches past PRB 272, its symbol count is 0
-or it reaches past symbol 13, or, for every entry after the first, its start
-PRB is below the end of the entry before it. An invalid entry is not activated.
-Each invalid entry is counted and sets an interrupt status bit.
+or it reaches past symbol 13, or its start PRB is below the end of any entry
+before it in the table, valid or not. An invalid entry is not activated. Each
+invalid entry is counted and sets an interrupt status bit.
 
 Tiles already issued carry their own copy of the descriptor fields, so a
 commit never changes a tile in flight.

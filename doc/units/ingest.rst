@@ -37,11 +37,12 @@ Data selection and tiles
 ------------------------
 
 When a symbol starts, every valid entry of ``host_act_table`` is marked if it
-has data in that symbol: the symbol lies in its symbol range, and the symbol
-is not a DMRS symbol of an entry with DMRS data mode 0. Entries are sorted by
-start PRB, so the lowest marked entry is always the next allocation in
-subcarrier order. Its mark is cleared when its last tile has been issued,
-which replaces a search of the table by a 16-bit priority encoder.
+has data in that symbol: the symbol lies in its symbol range, and the symbol is
+not a DMRS symbol of an entry with DMRS data mode 0. Validation leaves the
+valid entries in increasing PRB order without overlap (interface document,
+section Capture and commit), so the lowest marked entry is always the next
+allocation in subcarrier order. Its mark is cleared when its last tile has been
+issued, which replaces a search of the table by a 16-bit priority encoder.
 
 Tile ``t`` holds subcarriers ``4t`` to ``4t+3`` and belongs to the current
 allocation when ``t`` is at or past the allocation's first tile (three tiles
