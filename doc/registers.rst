@@ -340,9 +340,11 @@ The three tables have the same layout, four words per entry.
      - deadline
      - cycles after the symbol strobe
 
-An entry of the pending or active table that is not valid reads as all zeros.
-A valid entry always has a nonzero PRB count, so software can tell the two
-apart.
+An entry of the active table that is not valid reads as all zeros. A valid
+active entry always has a nonzero PRB count, so software can tell the two
+apart. The pending table shows every listed entry as written, because
+validation acts only at the commit (section Capture and commit), and reads as
+all zeros for the other entries.
 
 Capture and commit
 ~~~~~~~~~~~~~~~~~~
@@ -363,8 +365,9 @@ A listed entry ``e`` is invalid when any of the following holds:
 - layers is not 1 to 4;
 - prb_count is 0, or start_prb + prb_count is above 273;
 - sym_count is 0, or start_sym + sym_count is above 14;
-- ``e`` is 1 or more and start_prb is below start_prb + prb_count of entry
-  ``e − 1`` as written, whether or not entry ``e − 1`` is itself valid.
+- ``e`` is 1 or more and start_prb is below the largest start_prb + prb_count
+  of entries 0 to ``e − 1`` as written, whether or not those entries are
+  themselves valid.
 
 Each invalid entry adds 1 to counter INVALID_DESC at the commit and sets
 IRQ_STATUS bit INVALID_DESC. Every commit sets IRQ_STATUS bit COMMIT at the
@@ -376,8 +379,10 @@ Deadlines
 Deadlines are counted in cycles of ``clk`` from the cycle in which a symbol's
 strobe is sampled high (``slot_strobe`` for symbol 0, ``symbol_strobe`` for
 symbols 1 to 13), modulo 2\ :sup:`32`. The strobe of a symbol is the one whose
-``time_count`` became the symbol's timestamp. Symbol indices 14 and 15 have no
-strobe and are never checked.
+``time_count`` became the symbol's timestamp. A symbol whose strobe has not
+been seen since reset is timed from the cycle that ends with the third rising
+edge of ``clk`` after ``rst_n`` rises, one cycle before the ports open (section
+Reset). Symbol indices 14 and 15 have no strobe and are never checked.
 
 A late-input event of cause 0 is raised when the first RE beat of a symbol is
 accepted more than IN_DEADLINE cycles after the symbol's strobe. A late-input
@@ -481,8 +486,9 @@ Fields that a kind does not name are 0.
    * - 4
      - LATE_CHAN
      - alloc, slot (the packet's tag)
-     - the handshake of the first beat of the packet that the channel store
-       drops as late
+     - the handshake of the packet's first beat that is dropped as late, which
+       is the start beat or, for a packet that becomes late while it streams,
+       its first beat after that
    * - 5
      - TLAST_MISSING
      - slot (active slot), symbol

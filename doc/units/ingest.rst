@@ -37,11 +37,12 @@ Data selection and tiles
 ------------------------
 
 When a symbol starts, every valid entry of ``host_act_table`` is marked if it
-has data in that symbol: the symbol lies in its symbol range, and the symbol
-is not a DMRS symbol of an entry with DMRS data mode 0. Entries are sorted by
-start PRB, so the lowest marked entry is always the next allocation in
-subcarrier order. Its mark is cleared when its last tile has been issued,
-which replaces a search of the table by a 16-bit priority encoder.
+has data in that symbol: the symbol lies in its symbol range, and the symbol is
+not a DMRS symbol of an entry with DMRS data mode 0. Validation leaves the
+valid entries in increasing PRB order without overlap (interface document,
+section Capture and commit), so the lowest marked entry is always the next
+allocation in subcarrier order. Its mark is cleared when its last tile has been
+issued, which replaces a search of the table by a 16-bit priority encoder.
 
 Tile ``t`` holds subcarriers ``4t`` to ``4t+3`` and belongs to the current
 allocation when ``t`` is at or past the allocation's first tile (three tiles
@@ -141,8 +142,10 @@ Issue
 
 ``ing_issue`` is high for one cycle, the issue cycle ``t``. For a tile with
 data it is the handshake cycle of the tile's fourth beat (subcarrier ``4t+3``,
-also when that subcarrier is padding). For an erased tile after an early end
-it is a cycle with no beat, in which ``dsp_can_issue`` is high. ``ing_tile_y``
+also when that subcarrier is padding). An erased tile after an early end
+issues in a cycle with no beat, the first cycle with ``dsp_can_issue`` high
+that is at least three cycles after the cycle that ends the symbol, or after
+the issue of the previous erased tile. ``ing_tile_y``
 is registered at the end of cycle ``t+2``, as the tile's last RE leaves the
 whitening stages, and is valid from cycle ``t+3``, the lane's first cycle,
 until two cycles after the next issue. Vector ``v``
@@ -173,16 +176,23 @@ start a symbol. It never depends on TDATA. It is low only in these cases:
      - low until the strobe or the commit
    * - fourth beat of a tile with data
      - ``dsp_can_issue``
-   * - erased tiles still to issue after an early end
+   * - after an early end, up to and including the cycle after the issue of
+       the last erased tile (or the cycle after the end, when no erased tile
+       is left)
      - low
    * - a beat whose index differs from the symbol in progress
      - low, the symbol ends early
+
+The cycle after the last erased tile, or after an end that leaves no erased
+tile, does not count as a symbol in progress for a late-input event of cause
+1 (interface document, section Deadlines).
 
 Commit window
 -------------
 
 ``ing_commit_ok`` is high when no symbol is in progress, no tile is partly
-formed and no erased tile is left to issue, and one of these holds:
+formed and the ingest is not in the cycles after an early end given under
+Flow control, and one of these holds:
 ``tm_act_valid`` is low, symbol 13 of the active slot has ended, or the beat
 waiting at the port is a first beat that belongs to the next slot. It is
 combinational from ``s_re_tvalid``, ``s_re_tuser`` and ``symbol_strobe``. While
