@@ -224,8 +224,9 @@ in a strobe cycle.
      - Checks
      - Result
    * - ``timing_strobes_and_timestamps``
-     - three slots with and without a symbol strobe on the slot strobe, every
-       timestamp and cycle stamp, strobes past symbol 13
+     - three slots, one of them with a slot strobe alone, which the unit
+       takes although the radio timer never sends it, every timestamp and
+       cycle stamp, strobes past symbol 13
      - pass
    * - ``timing_commit_gating``
      - commit held by ``ing_commit_ok``, never in the capture cycle, deferral

@@ -83,7 +83,7 @@ module slv_host_evlog (
     end
   end
 
-  // arrivals packed by rank, in a power-of-two array so that every 3-bit index is in range
+  // arrivals packed by rank, in a power-of-two array so that every rank index is in range
   reg     [PACK_SLOTS*SLV_LR_W-1:0] log_packed;
   integer                           pack_idx;
 
