@@ -210,9 +210,11 @@ design receives.
        the same channels and REs detected as plain allocations in the next
        slot
      - raw BER of the IRC allocations at most 1.25 times the whitened
-       reference's at every point, at least 20 reference errors per point,
-       counters IRC_MISMATCH and COV_MISPLACED zero. The plain detection of
-       the same vectors is reported beside them.
+       reference's at every point, at least 2,000 vectors and 20 reference
+       errors per point, no erased tile, every beat framed as its tile and
+       no beat beyond the last tile, no port monitor error, and counters
+       IRC_MISMATCH and COV_MISPLACED zero. The plain detection of the same
+       vectors is reported beside them.
    * - ``irc_identity_covariance``
      - two 35-PRB allocations per modulation (16-QAM, 64-QAM, 256-QAM, four
        layers) at 15, 21 and 27 dB varied by up to 3 dB, R = nvar I without
@@ -238,6 +240,16 @@ design receives.
      - the four-symbol run of ``four_symbols_sink_80_percent`` with IRC on
        in all four allocations, interference 10 to 30 dB
      - every deadline met, counter LATE_OUTPUT 0 and an empty event log
+
+Each accuracy test collects every failed check of its run before it ends.
+The BER ratio of one point of ``irc_accuracy_64qam`` and of
+``irc_accuracy_256qam`` is a known issue (section Known issues). When that
+ratio is the only failed check, the test is reported as an expected failure
+whose reason gives the point and the ratio measured in the run, and CI does
+not fail. Any other failed check fails the test, alone or beside it, and a
+run that stops before its checks are collected fails as well. When the point
+meets 1.25, the test passes. The rule is held against failure lists of every
+kind by the plain pytest tests of ``test_accept_irc_known_issue.py``.
 
 The SNRs were chosen from the whitened references alone, for a raw BER near
 5e-2, 1e-2 and 2.5e-3 at each interference level (``SNR_DB`` in the test
@@ -850,7 +862,8 @@ The interference rejection tests were run one test per session with
 ``cd dv && python3 -m pytest -q -s tests/top/test_accept_irc.py::<test>``,
 two sessions at a time, on the RTL of the development worktree before its
 first commit. The accuracy figures below are from runs with the SNRs of
-``SNR_DB``.
+``SNR_DB``, and the three accuracy tests gave the same figures on the RTL of
+commit 50ebd1e.
 
 .. list-table:: Interference rejection, throughput and latency
    :header-rows: 1
@@ -951,12 +964,13 @@ Known issues
 ------------
 
 No acceptance test of the plain path fails. ``irc_accuracy_64qam`` and
-``irc_accuracy_256qam`` fail and are marked as expected failures. At
-interference 30 dB above the noise and the highest SNR, the raw BER is 1.318
-times the whitened K=64 search's at 64-QAM and 27 dB (58 against 44 errors)
-and 1.275 times at 256-QAM and 33 dB (51 against 40 errors), over the limit
-of 1.25. Every other point of the three accuracy tests is at most 1.219. The
-cause is not isolated. The fixed-point study of the Covariance unit chapter
-measures the whitening error at 20 to 30 dB of interference at about 2^-6,
-and states its BER figure for 16-QAM and ML only, where the design meets the
-limit.
+``irc_accuracy_256qam`` fail at one point each and are reported as expected
+failures (section Interference rejection). At interference 30 dB above the
+noise and the highest SNR, the raw BER is 1.318 times the whitened K=64
+search's at 64-QAM and 27 dB (58 against 44 errors) and 1.275 times at 256-QAM
+and 33 dB (51 against 40 errors), over the limit of 1.25. Every other point of
+the three accuracy tests is at most 1.219, and every other check of the two
+tests passes. The cause is not isolated. The fixed-point study of the
+Covariance unit chapter measures the whitening error at 20 to 30 dB of
+interference at about 2^-6, and states its BER figure for 16-QAM and ML only,
+where the design meets the limit.

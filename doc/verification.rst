@@ -749,6 +749,14 @@ Known issues
 
 No test of the plain path fails or is marked as an expected failure.
 
+``irc_accuracy_64qam`` and ``irc_accuracy_256qam`` are reported as expected
+failures, and CI does not fail on them, only while the one failed check of
+their run is the BER ratio of the point named in the Acceptance tests chapter,
+section Known issues. That chapter gives the rule in section Interference
+rejection, and the plain pytest tests of
+``dv/tests/top/test_accept_irc_known_issue.py`` hold it against failure lists
+of every kind and against each way in which a run can end.
+
 The six top-level tests of ``test_top_irc.py`` passed on the RTL of the
 development worktree before its first commit, five in one run and
 ``irc_statistics_against_model`` in a second run after its stimulus was

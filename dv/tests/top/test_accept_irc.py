@@ -1,4 +1,6 @@
 from dataclasses import replace
+import json
+import os
 from pathlib import Path
 import time
 
@@ -43,6 +45,13 @@ SNR_DB = {
     spec.SLV_MOD_QAM256: {10: (22, 27, 30), 20: (24, 28, 32), 30: (24, 30, 33)},
 }
 REFERENCE = {spec.SLV_MOD_QAM16: "ml", spec.SLV_MOD_QAM64: "kbest", spec.SLV_MOD_QAM256: "kbest"}
+
+# the one point of each accuracy test whose BER ratio is a listed known issue when it alone fails
+KNOWN_RATIO_MISS = {
+    "irc_accuracy_64qam": (30, 27),
+    "irc_accuracy_256qam": (30, 33),
+}
+RECORD_VARIABLE = "SLV_ACCURACY_RECORD"
 
 # the last PRB of an IRC packet leaves the covariance unit up to about 80 cycles after
 # its last beat was taken, and a slot strobe is given only after that
@@ -193,13 +202,8 @@ async def run_slots(env, slot_traffic, symbols, period=SYMBOL_PERIOD):
     return bench.number(tiles)
 
 
-async def detect(env, monitor, slot_traffic, symbols, defer_erasures=False):
-    """Run the slots and split the LLR stream into tiles.
-
-    With defer_erasures, tiles whose beats carry the erase flag are marked and
-    their errors returned instead of failing here, so that the figures of the
-    other tiles can still be printed before the test fails.
-    """
+async def detect_tiles(env, slot_traffic, symbols):
+    """Run the slots and split the LLR stream into tiles; returns the tiles and the framing errors."""
     tiles = await run_slots(env, slot_traffic, symbols)
     await bench.wait_beats(env, tiles, symbols * SYMBOL_PERIOD + 40000)
     errors = []
@@ -208,6 +212,17 @@ async def detect(env, monitor, slot_traffic, symbols, defer_erasures=False):
         errors.append(f"{extra} LLR beats beyond the expected tiles")
     for tile in tiles:
         tile.erased = any(beat.erase for beat in tile.beats)
+    return tiles, errors
+
+
+async def detect(env, monitor, slot_traffic, symbols, defer_erasures=False):
+    """Run the slots and split the LLR stream into tiles.
+
+    With defer_erasures, tiles whose beats carry the erase flag are marked and
+    their errors returned instead of failing here, so that the figures of the
+    other tiles can still be printed before the test fails.
+    """
+    tiles, errors = await detect_tiles(env, slot_traffic, symbols)
     deferred = [text for text in errors if text.endswith("erase flag set")] if defer_erasures else []
     bench.fail_on([text for text in errors if text not in deferred], monitor, env)
     return tiles, deferred
@@ -220,6 +235,10 @@ def accuracy_allocs(mod):
                                  sym_count=ACCURACY_SYMBOLS, layers=DESIRED_LAYERS, mod=mod, scale=LLR_SCALE,
                                  irc=True))
     return allocs
+
+
+def failure(check, text, point=None, ratio=None):
+    return {"check": check, "point": point, "ratio": ratio, "text": text}
 
 
 async def run_accuracy(dut, mod, seed):
@@ -236,22 +255,29 @@ async def run_accuracy(dut, mod, seed):
     plain = whitened.plain_copy(1)
 
     wall = time.time()
-    tiles, erasures = await detect(env, monitor, [whitened, plain], ACCURACY_SYMBOLS, defer_erasures=True)
+    tiles, errors = await detect_tiles(env, [whitened, plain], ACCURACY_SYMBOLS)
     irc_counts = await env.apb.read_counters(irc=True)
-    reference = reference_irc([t for t in tiles if t.alloc.irc], REFERENCE[mod])
+    usable = [t for t in tiles if not t.erased and t.llrs is not None]
+    reference = reference_irc([t for t in usable if t.alloc.irc], REFERENCE[mod])
     name = {1: "16qam", 2: "64qam", 3: "256qam"}[mod]
     bench.figure(f"irc_{name}_wall_seconds", round(time.time() - wall))
     bench.figure(f"irc_{name}_counters", {key: irc_counts[key] for key in ("IRC_FLOOR", "IRC_MISMATCH",
                                                                            "COV_MISPLACED")})
 
     failures = []
+    erasures = [text for text in errors if text.endswith("erase flag set")]
     erased = [t for t in tiles if t.erased]
     bench.figure(f"irc_{name}_erased_tiles", len(erased), "0")
     if erasures:
-        failures.append(f"{len(erased)} tiles erased, first: {erasures[0]}; the figures leave them out")
+        failures.append(failure("erased", f"{len(erased)} tiles erased, first: {erasures[0]}; "
+                                          "the figures leave them out"))
     for index, (inr, snr) in enumerate(points):
-        own = [t for t in tiles if t.alloc_index == index and t.alloc.irc and not t.erased]
-        unwhitened = [t for t in tiles if t.alloc_index == index and not t.alloc.irc and not t.erased]
+        own = [t for t in usable if t.alloc_index == index and t.alloc.irc]
+        unwhitened = [t for t in usable if t.alloc_index == index and not t.alloc.irc]
+        if not own or not unwhitened:
+            failures.append(failure("tiles", f"INR {inr} dB, {snr} dB: {len(own)} IRC and {len(unwhitened)} "
+                                             "plain tiles with LLRs", [inr, snr]))
+            continue
         sent = np.concatenate([t.bits.reshape(-1) for t in own])
         design = np.concatenate([t.llrs.reshape(-1) for t in own])
         model = np.concatenate([reference[t.sequence].reshape(-1) for t in own])
@@ -268,15 +294,25 @@ async def run_accuracy(dut, mod, seed):
         bench.figure(f"{tag}_ber_ratio", f"{ratio:.3f}", f"<= {BER_RATIO_MAX}")
         bench.figure(f"{tag}_ber_design_without_irc", f"{plain_errors / design_plain.size:.3e}")
         if vectors < VECTORS_PER_POINT:
-            failures.append(f"INR {inr} dB, {snr} dB: only {vectors} vectors")
+            failures.append(failure("vectors", f"INR {inr} dB, {snr} dB: only {vectors} vectors", [inr, snr]))
         if design_errors > BER_RATIO_MAX * model_errors:
-            failures.append(f"INR {inr} dB, {snr} dB: BER ratio {ratio:.3f} ({design_errors} against "
-                            f"{model_errors} errors)")
+            failures.append(failure("ber_ratio", f"INR {inr} dB, {snr} dB: BER ratio {ratio:.3f} ({design_errors} "
+                                                 f"against {model_errors} errors)", [inr, snr], ratio))
         if model_errors < 20:
-            failures.append(f"INR {inr} dB, {snr} dB: only {model_errors} reference errors, the ratio means little")
+            failures.append(failure("reference_errors", f"INR {inr} dB, {snr} dB: only {model_errors} reference "
+                                                        "errors, the ratio means little", [inr, snr]))
     if irc_counts["IRC_MISMATCH"] or irc_counts["COV_MISPLACED"]:
-        failures.append(f"IRC error counters {irc_counts}")
-    assert not failures, "; ".join(failures)
+        failures.append(failure("counters", f"IRC error counters {irc_counts}"))
+    problems = [text for text in errors if text not in erasures] + monitor.errors + env.sink.errors
+    for text in problems[:20]:
+        cocotb.log.error(text)
+    if problems:
+        failures.append(failure("port", f"{len(problems)} port or ordering errors, first: {problems[0]}"))
+
+    # a run that stops before this line leaves no record, so its failure is never taken for the known issue
+    if os.environ.get(RECORD_VARIABLE):
+        Path(os.environ[RECORD_VARIABLE]).write_text(json.dumps(failures))
+    assert not failures, "; ".join(item["text"] for item in failures)
 
 
 @cocotb.test()
@@ -505,20 +541,51 @@ def run(testcase, seed):
     run_top("test_accept_irc", Path(__file__).parent, testcase, seed)
 
 
-def test_irc_accuracy_16qam():
-    run("irc_accuracy_16qam", SEED_IRC_16QAM)
+def known_issue(failures, known_point):
+    """The known-issue reason when the failures are exactly known_point's BER ratio over the limit.
+
+    Returns None for no failure and raises AssertionError with every failure for any other list.
+    """
+    if not failures:
+        return None
+    if known_point is not None and len(failures) == 1:
+        only = failures[0]
+        if (only["check"] == "ber_ratio" and only["point"] is not None
+                and tuple(only["point"]) == tuple(known_point) and only["ratio"] > BER_RATIO_MAX):
+            inr, snr = known_point
+            return (f"known issue: raw BER {only['ratio']:.3f} times the whitened reference's with interference "
+                    f"{inr} dB above the noise at an SNR of {snr} dB, over the limit of {BER_RATIO_MAX}")
+    raise AssertionError("; ".join(item["text"] for item in failures))
 
 
-@pytest.mark.xfail(strict=True, reason="raw BER 1.318 times the whitened K=64 search at 64-QAM, interference 30 dB "
-                   "above the noise and 27 dB SNR (58 against 44 errors), over the limit of 1.25")
-def test_irc_accuracy_64qam():
-    run("irc_accuracy_64qam", SEED_IRC_64QAM)
+def run_accuracy_test(testcase, seed, folder):
+    """Run one accuracy test and pass, report its known issue as an expected failure, or fail.
+
+    The simulator's runner ends a failed run with SystemExit, and check_results with AssertionError.
+    """
+    record = folder / "failures.json"
+    try:
+        run_top("test_accept_irc", Path(__file__).parent, testcase, seed,
+                extra_env={RECORD_VARIABLE: str(record)})
+    except (AssertionError, SystemExit):
+        if not record.exists():
+            raise
+        reason = known_issue(json.loads(record.read_text()), KNOWN_RATIO_MISS.get(testcase))
+        if reason is None:
+            raise
+        pytest.xfail(reason)
 
 
-@pytest.mark.xfail(strict=True, reason="raw BER 1.275 times the whitened K=64 search at 256-QAM, interference 30 dB "
-                   "above the noise and 33 dB SNR (51 against 40 errors), over the limit of 1.25")
-def test_irc_accuracy_256qam():
-    run("irc_accuracy_256qam", SEED_IRC_256QAM)
+def test_irc_accuracy_16qam(tmp_path):
+    run_accuracy_test("irc_accuracy_16qam", SEED_IRC_16QAM, tmp_path)
+
+
+def test_irc_accuracy_64qam(tmp_path):
+    run_accuracy_test("irc_accuracy_64qam", SEED_IRC_64QAM, tmp_path)
+
+
+def test_irc_accuracy_256qam(tmp_path):
+    run_accuracy_test("irc_accuracy_256qam", SEED_IRC_256QAM, tmp_path)
 
 
 def test_irc_identity_covariance():

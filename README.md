@@ -149,7 +149,7 @@ measured on the real-valued QR engine (`doc/acceptance.rst`).
 | The top-level tests run on the netlist only as replays of their recordings on the RTL, which never stall the LLR stream (`make gatesim`) | Through VPI the simulator takes about ten times the memory of a plain testbench, more than the 24 GB of the machine for this netlist |
 | The channel store's layout keeps only 4.8 ps of hold slack at BC, and an earlier state of this session's RTL missed hold there by 4.3 ps on a data pin of a channel macro (`make pnr PNR_UNITS=slv_chan_store`) | Hold repair runs with no margin and detailed routing takes about 5 ps after it. A 10 ps margin passed on a copy of the flow, but every other unit was laid out without it, so it was not adopted |
 | Bits 0 to 3 of the soft-output LLR register never reach a port byte, so a fault on them cannot be caught at the LLR port (`make gatesim`, planted faults in `tools/README.rst`) | The port byte is clamp((x + 16) >>> 5) of the 13-bit LLR x, which drops them. No LLR of the three replays depends on them, faults on bits 0 and 3 passed every replay and a fault on bit 4 failed all three. The registers of these bits cost area for nothing |
-| `irc_accuracy_64qam` and `irc_accuracy_256qam` fail and are marked as expected failures: with interference 30 dB above the noise at the highest SNR, the raw BER is 1.318 times the whitened K=64 search's at 64-QAM and 27 dB (58 against 44 errors) and 1.275 times at 256-QAM and 33 dB (51 against 40 errors) (`make test`, `test_accept_irc.py`) | On ten times the test's sample the design gives 1.11 and 1.13 (`make irc-accuracy-study`), and two of the ten draws of the test's size exceed 1.25 at each point, so the misses are the spread of a sample of about 40 reference errors. Fixed-point against floating-point whitening is 1.02 and 1.00 there, and the floating-point K=10 search 1.00 and 1.04 (Covariance unit chapter, section Accuracy study). No word length was changed |
+| `irc_accuracy_64qam` and `irc_accuracy_256qam` miss the BER ratio at one point each and are reported as expected failures. With interference 30 dB above the noise at the highest SNR, the raw BER is 1.318 times the whitened K=64 search's at 64-QAM and 27 dB (58 against 44 errors) and 1.275 times at 256-QAM and 33 dB (51 against 40 errors), against at most 1.25. Every other check of the two tests passes, and a failure of any other check fails them (`make test`, `test_accept_irc.py`) | On ten times the test's sample the design gives 1.11 and 1.13 (`make irc-accuracy-study`), and two of the ten draws of the test's size exceed 1.25 at each point, so the misses are the spread of a sample of about 40 reference errors. Fixed-point against floating-point whitening is 1.02 and 1.00 there, and the floating-point K=10 search 1.00 and 1.04 (Covariance unit chapter, section Accuracy study). No word length was changed |
 | A priori input for iterative detection and decoding (replays, the prior stream, the prior-aware search and extrinsic LLRs) is not built | Only its bit-exact model and fixed-point study (`make prior-study`), its floating-point references and the plan of its interfaces exist. The plan lists two open findings: the thresholds of the root and of level 7 for a tile's first vector cannot be formed in time from the final R diagonal, and the threshold storage and arithmetic are in no area budget (A priori input plan chapter, section Findings). With the study's 3-bit reciprocal of the diagonal, children leave slightly out of order in 2.1% of vectors, so the K-best checker's rule that pops never decrease will not hold for replay tiles |
 | After a covariance packet whose rest, TLAST included, was dropped as late, the covariance unit still counts itself inside that packet, so beats outside any packet would be taken as its beats and could form a whole PRB (found by reading, not simulated) | Only a stream that breaks the channel stream's packet rule sends beats outside a packet |
 | The covariance unit chapter gives the reciprocal square root's result in [0.5, 1]; no assertion bounds it from below, and the range may be slightly wrong just below an input of 4 | Found by reading, not checked |
