@@ -40,7 +40,10 @@ max-log or approximate option. Its soft output is the linear form
 ``2 sqrt(2) / e`` for QPSK and ``8 / (sqrt(10) e)`` for 16-QAM it equals the
 max-log LLR wherever the max-log LLR is linear in the estimate: every QPSK
 bit, 16-QAM b2 and b3, and 16-QAM b0 and b1 while the component is below
-``2 / sqrt(10)`` in magnitude. Only those LLRs are compared.
+``2 / sqrt(10)`` in magnitude. Only those LLRs are compared, and only where
+the rescaled value is below 120 in magnitude, because the port clips at 127.
+The design's LLRs match within quantization when each compared LLR is within
+one LSB of the 8-bit port of the rescaled value.
 
 The references are checked by plain pytest in
 ``dv/tests/unit/float_ref/test_float_ref.py``: ML against a brute-force loop,
@@ -119,7 +122,9 @@ Each test prints its measured figures in lines of the form
        while the reference is below half of it (section LLR quality)
    * - ``one_layer_matches_py3gpp``
      - one layer, QPSK at 1 dB and 16-QAM at 8 dB
-     - every compared LLR within 2 LSB plus 5% of the rescaled py3gpp value
+     - every compared LLR within one LSB of the 8-bit port of the rescaled
+       py3gpp value, and at least 1,000 LLRs compared, for QPSK and for
+       16-QAM
    * - ``singular_channels_deterministic``
      - zero column, repeated column, all-zero and rank-one channels, the same
        samples sent in two symbols
@@ -546,6 +551,8 @@ EVM on a noiseless channel. Both tests were corrected, and the top-level tests
 were then run again with
 ``cd dv && python3 -m pytest -n 7 -q -rP tests/top``, which passed all 68
 tests in 17 minutes of wall time and printed every figure below.
+``one_layer_matches_py3gpp`` gave the same figures against its target of one
+LSB on the RTL of commit 50ebd1e.
 
 .. list-table:: Throughput and latency
    :header-rows: 1
@@ -795,11 +802,11 @@ value.
      - Result
    * - py3gpp, QPSK, largest error
      - 0.58 LSB over 1,427 LLRs
-     - 2 LSB plus 5%
+     - 1 LSB
      - pass
    * - py3gpp, 16-QAM, largest error
-     - 0.63 LSB over 2,127 LLRs, all within 1 LSB
-     - 2 LSB plus 5%
+     - 0.63 LSB over 2,127 LLRs
+     - 1 LSB
      - pass
    * - singular channels, tiles differing on repeat
      - 0 of 108

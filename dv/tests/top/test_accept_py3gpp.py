@@ -12,11 +12,8 @@ SEED_PY3GPP = 4701
 SNR_DB = {spec.SLV_MOD_QPSK: 1, spec.SLV_MOD_QAM16: 8}
 LLR_SCALE = bench.SCALE_ONE
 PRB_PER_MODE = 60
-# tolerance in 8-bit LSBs: two codes plus 5% of the expected magnitude, for
-# rounding at the port and the word lengths of the QR and the reciprocal
-TOL_LSB = 2.0
-TOL_SHARE = 0.05
-TIGHT_LSB = 1.0
+# within quantization: one LSB of the 8-bit port
+TOL_LSB = 1.0
 SATURATION_GUARD = 120
 
 
@@ -52,18 +49,16 @@ async def one_layer_matches_py3gpp(dut):
         expected = ref.py3gpp_llr(estimate, nvar_eff, mod) * (LLR_SCALE / bench.SCALE_ONE) * (1 << ref.LLR_FRAC)
         compared = ref.py3gpp_linear_bits(estimate, mod) & (np.abs(expected) < SATURATION_GUARD)
         error = np.abs(design - expected)[compared]
-        limit = TOL_LSB + TOL_SHARE * np.abs(expected[compared])
-        outside = int((error > limit).sum())
+        outside = int((error > TOL_LSB).sum())
         name = ref.MOD_NAMES[mod].lower()
         bench.figure(f"py3gpp_{name}_llrs_compared", int(compared.sum()))
-        bench.figure(f"py3gpp_{name}_max_error_lsb", f"{error.max():.2f}")
-        bench.figure(f"py3gpp_{name}_share_within_{TIGHT_LSB:g}_lsb", f"{(error <= TIGHT_LSB).mean():.4f}")
+        bench.figure(f"py3gpp_{name}_max_error_lsb", f"{error.max():.2f}", f"<= {TOL_LSB:g}")
         bench.figure(f"py3gpp_{name}_outside_tolerance", outside, "0")
         if compared.sum() < 1000:
             failures.append(f"{name}: only {int(compared.sum())} LLRs compared")
         if outside:
-            worst = np.argmax(error - limit)
-            failures.append(f"{name}: {outside} LLRs outside {TOL_LSB:g} LSB + {TOL_SHARE:.0%}, worst "
+            worst = np.argmax(error)
+            failures.append(f"{name}: {outside} LLRs more than {TOL_LSB:g} LSB away, worst "
                             f"design {design[compared][worst]} against {expected[compared][worst]:.2f}")
     assert not failures, "; ".join(failures)
 

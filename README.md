@@ -114,7 +114,7 @@ runs `make ci`: `lint`, the tests with coverage on (`test-coverage`), `elab`,
 | Bit errors of that model against a floating-point QR in the same order, summed over the nine SNRs | 108,722 against 108,859, 0.98 to 1.02 times at each SNR | none stated | `make order-study` |
 | LLR quality: LLRs at the clip value where the reference is below half of it, worst bit position over three SNRs | 1.12% (16-QAM, b0), 1.08% (64-QAM, b3), 1.46% (256-QAM, b3) | at most 2% at every bit position | `make test` (`test_accept_llr_quality.py`) |
 | Last-two-level LLRs at the clip value with the column-1 alternatives, against the model without them | 0 against 9.9% (16-QAM), 0 against 11.5% (64-QAM), 6.5% against 20.3% (256-QAM) | at most half | `make test` (`test_top_counter.py`) |
-| One layer against py3gpp's demodulator | within 0.63 LSB | within quantization | `make test` (`test_accept_py3gpp.py`) |
+| One layer against py3gpp's demodulator, QPSK and 16-QAM | largest error 0.58 LSB (QPSK, 1,427 LLRs) and 0.63 LSB (16-QAM, 2,127 LLRs) | within quantization, that is within one LSB of the 8-bit port for every compared LLR | `make test` (`test_accept_py3gpp.py`) |
 | Interference rejection, tile latency with IRC and plain allocations mixed | 200 cycles on all 11,937 tiles (5,484 whitened) | at most 200, fixed | `make test` (`test_accept_irc.py`) |
 | Interference rejection, full band and four symbols with the sink ready 80% of cycles | 11,099 cycles, every deadline met with a smallest margin of 84 cycles | at most 11,200, no deadline missed | `make test` (`test_accept_irc.py`) |
 | Interference rejection, raw BER over the whitened reference, two layers and two interferers 10, 20 and 30 dB above the noise, three SNRs each | 16-QAM 1.010 to 1.118, 64-QAM 1.011 to 1.172 but 1.318 at 30 dB, 256-QAM 1.038 to 1.219 but 1.275 at 30 dB; without IRC the same vectors give a raw BER of 0.030 to 0.457 | at most 1.25 | `make test` (`test_accept_irc.py`) |
