@@ -114,7 +114,7 @@ runs `make ci`: `lint`, the tests with coverage on (`test-coverage`), `elab`,
 | Bit errors of that model against a floating-point QR in the same order, summed over the nine SNRs | 108,722 against 108,859, 0.98 to 1.02 times at each SNR | none stated | `make order-study` |
 | LLR quality: LLRs at the clip value where the reference is below half of it, worst bit position over three SNRs | 1.12% (16-QAM, b0), 1.08% (64-QAM, b3), 1.46% (256-QAM, b3) | at most 2% at every bit position | `make test` (`test_accept_llr_quality.py`) |
 | Last-two-level LLRs at the clip value with the column-1 alternatives, against the model without them | 0 against 9.9% (16-QAM), 0 against 11.5% (64-QAM), 6.5% against 20.3% (256-QAM) | at most half | `make test` (`test_top_counter.py`) |
-| One layer against py3gpp's demodulator | within 0.63 LSB | within quantization | `make test` (`test_accept_py3gpp.py`) |
+| One layer against py3gpp's demodulator, QPSK and 16-QAM | largest error 0.58 LSB (QPSK, 1,427 LLRs) and 0.63 LSB (16-QAM, 2,127 LLRs) | within quantization, that is within one LSB of the 8-bit port for every compared LLR | `make test` (`test_accept_py3gpp.py`) |
 | Interference rejection, tile latency with IRC and plain allocations mixed | 200 cycles on all 11,937 tiles (5,484 whitened) | at most 200, fixed | `make test` (`test_accept_irc.py`) |
 | Interference rejection, full band and four symbols with the sink ready 80% of cycles | 11,099 cycles, every deadline met with a smallest margin of 84 cycles | at most 11,200, no deadline missed | `make test` (`test_accept_irc.py`) |
 | Interference rejection, raw BER over the whitened reference, two layers and two interferers 10, 20 and 30 dB above the noise, three SNRs each | 16-QAM 1.010 to 1.118, 64-QAM 1.011 to 1.172 but 1.318 at 30 dB, 256-QAM 1.038 to 1.219 but 1.275 at 30 dB; without IRC the same vectors give a raw BER of 0.030 to 0.457 | at most 1.25 | `make test` (`test_accept_irc.py`) |
@@ -149,7 +149,7 @@ measured on the real-valued QR engine (`doc/acceptance.rst`).
 | The top-level tests run on the netlist only as replays of their recordings on the RTL, which never stall the LLR stream (`make gatesim`) | Through VPI the simulator takes about ten times the memory of a plain testbench, more than the 24 GB of the machine for this netlist |
 | The channel store's layout keeps only 4.8 ps of hold slack at BC, and an earlier state of this session's RTL missed hold there by 4.3 ps on a data pin of a channel macro (`make pnr PNR_UNITS=slv_chan_store`) | Hold repair runs with no margin and detailed routing takes about 5 ps after it. A 10 ps margin passed on a copy of the flow, but every other unit was laid out without it, so it was not adopted |
 | Bits 0 to 3 of the soft-output LLR register never reach a port byte, so a fault on them cannot be caught at the LLR port (`make gatesim`, planted faults in `tools/README.rst`) | The port byte is clamp((x + 16) >>> 5) of the 13-bit LLR x, which drops them. No LLR of the three replays depends on them, faults on bits 0 and 3 passed every replay and a fault on bit 4 failed all three. The registers of these bits cost area for nothing |
-| `irc_accuracy_64qam` and `irc_accuracy_256qam` fail and are marked as expected failures: with interference 30 dB above the noise at the highest SNR, the raw BER is 1.318 times the whitened K=64 search's at 64-QAM and 27 dB (58 against 44 errors) and 1.275 times at 256-QAM and 33 dB (51 against 40 errors) (`make test`, `test_accept_irc.py`) | On ten times the test's sample the design gives 1.11 and 1.13 (`make irc-accuracy-study`), and two of the ten draws of the test's size exceed 1.25 at each point, so the misses are the spread of a sample of about 40 reference errors. Fixed-point against floating-point whitening is 1.02 and 1.00 there, and the floating-point K=10 search 1.00 and 1.04 (Covariance unit chapter, section Accuracy study). No word length was changed |
+| `irc_accuracy_64qam` and `irc_accuracy_256qam` miss the BER ratio at one point each and are reported as expected failures. With interference 30 dB above the noise at the highest SNR, the raw BER is 1.318 times the whitened K=64 search's at 64-QAM and 27 dB (58 against 44 errors) and 1.275 times at 256-QAM and 33 dB (51 against 40 errors), against at most 1.25. Every other check of the two tests passes, and a failure of any other check fails them (`make test`, `test_accept_irc.py`) | On ten times the test's sample the design gives 1.11 and 1.13 (`make irc-accuracy-study`), and two of the ten draws of the test's size exceed 1.25 at each point, so the misses are the spread of a sample of about 40 reference errors. Fixed-point against floating-point whitening is 1.02 and 1.00 there, and the floating-point K=10 search 1.00 and 1.04 (Covariance unit chapter, section Accuracy study). No word length was changed |
 | A priori input for iterative detection and decoding (replays, the prior stream, the prior-aware search and extrinsic LLRs) is not built | Only its bit-exact model and fixed-point study (`make prior-study`), its floating-point references and the plan of its interfaces exist. The plan lists two open findings: the thresholds of the root and of level 7 for a tile's first vector cannot be formed in time from the final R diagonal, and the threshold storage and arithmetic are in no area budget (A priori input plan chapter, section Findings). With the study's 3-bit reciprocal of the diagonal, children leave slightly out of order in 2.1% of vectors, so the K-best checker's rule that pops never decrease will not hold for replay tiles |
 | After a covariance packet whose rest, TLAST included, was dropped as late, the covariance unit still counts itself inside that packet, so beats outside any packet would be taken as its beats and could form a whole PRB (found by reading, not simulated) | Only a stream that breaks the channel stream's packet rule sends beats outside a packet |
 | The covariance unit chapter gives the reciprocal square root's result in [0.5, 1]; no assertion bounds it from below, and the range may be slightly wrong just below an input of 4 | Found by reading, not checked |
