@@ -128,6 +128,7 @@ module slv_host_tables (
   integer                                       sum_idx;
 
   genvar entry_idx;
+  genvar prev_idx;
   generate
     for (entry_idx = 0; entry_idx < SLV_NUM_ALLOC; entry_idx = entry_idx + 1) begin : g_entry
       reg  [SLV_AE_W-1:TAB_FIELDS_LSB] shadow_q;
@@ -170,11 +171,18 @@ module slv_host_tables (
           prb_count != {SLV_PRB_W{1'b0}} && prb_end <= SLV_NUM_PRB &&
           sym_count != {SLV_SYM_W{1'b0}} && sym_end <= SLV_NUM_SYM;
 
+      // order against every earlier entry, valid or not
       if (entry_idx == 0) begin : g_first
         assign order_ok = 1'b1;
       end else begin : g_next
-        assign order_ok = {1'b0, start_prb} >=
-            tab_prb_end[(entry_idx-1)*TAB_PRB_END_W+:TAB_PRB_END_W];
+        wire [entry_idx-1:0] above_end;
+
+        for (prev_idx = 0; prev_idx < entry_idx; prev_idx = prev_idx + 1) begin : g_prev
+          assign above_end[prev_idx] = {1'b0, start_prb} >=
+              tab_prb_end[prev_idx*TAB_PRB_END_W+:TAB_PRB_END_W];
+        end
+
+        assign order_ok = &above_end;
       end
 
       assign tab_listed[entry_idx] = tab_armed && entry_idx < tab_alloc_count;
