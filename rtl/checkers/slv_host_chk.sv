@@ -16,6 +16,7 @@ module slv_host_chk (
     host_irq_mask_q,
     host_alloc_count_q,
     host_act_table,
+    host_pend_table,
     s_apb_pwrite,
     s_apb_paddr,
     host_access,
@@ -59,6 +60,7 @@ module slv_host_chk (
   input wire [SLV_NUM_IRQ-1:0] host_irq_mask_q;
   input wire [SLV_ALLOC_CNT_W-1:0] host_alloc_count_q;
   input wire [SLV_ATABLE_W-1:0] host_act_table;
+  input wire [SLV_ATABLE_W-1:0] host_pend_table;
   input wire s_apb_pwrite;
   input wire [SLV_APB_AW-1:0] s_apb_paddr;
   input wire host_access;
@@ -184,9 +186,13 @@ module slv_host_chk (
 
   // every active entry passed validation
   genvar entry_idx;
+  genvar prev_idx;
   generate
     for (entry_idx = 0; entry_idx < SLV_NUM_ALLOC; entry_idx = entry_idx + 1) begin : g_entry
       wire [SLV_AE_W-1:0] entry = host_act_table[entry_idx*SLV_AE_W+:SLV_AE_W];
+      wire [SLV_AE_W-1:0] pend = host_pend_table[entry_idx*SLV_AE_W+:SLV_AE_W];
+      wire [SLV_PRB_W-1:0] start_prb = entry[SLV_AE_START_PRB_LSB+:SLV_PRB_W];
+      wire [SLV_PRB_W-1:0] pend_start_prb = pend[SLV_AE_START_PRB_LSB+:SLV_PRB_W];
       wire [SLV_LAYERS_W-1:0] layers = entry[SLV_AE_LAYERS_LSB+:SLV_LAYERS_W];
       wire [SLV_PRB_W:0] prb_end = entry[SLV_AE_START_PRB_LSB+:SLV_PRB_W] +
           entry[SLV_AE_PRB_COUNT_LSB+:SLV_PRB_W];
@@ -201,6 +207,33 @@ module slv_host_chk (
 
       a_inactive_entry_zero :
       assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q) !entry[SLV_AE_VALID_LSB] |-> entry == 0);
+
+      // order against every earlier entry, the pending ones valid or not
+      for (prev_idx = 0; prev_idx < entry_idx; prev_idx = prev_idx + 1) begin : g_prev
+        wire [SLV_AE_W-1:0] prev = host_act_table[prev_idx*SLV_AE_W+:SLV_AE_W];
+        wire [SLV_AE_W-1:0] prev_pend = host_pend_table[prev_idx*SLV_AE_W+:SLV_AE_W];
+        wire [SLV_PRB_W:0] prev_end = prev[SLV_AE_START_PRB_LSB+:SLV_PRB_W] +
+            prev[SLV_AE_PRB_COUNT_LSB+:SLV_PRB_W];
+        wire [SLV_PRB_W:0] prev_pend_end = prev_pend[SLV_AE_START_PRB_LSB+:SLV_PRB_W] +
+            prev_pend[SLV_AE_PRB_COUNT_LSB+:SLV_PRB_W];
+
+        a_active_sorted :
+        assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+            entry[SLV_AE_VALID_LSB] && prev[SLV_AE_VALID_LSB] |-> start_prb >= prev_end);
+
+        // the commit is registered here because verilator 5.052 mixes up the state of |=>
+        // between instances of a loop whose range follows the outer loop
+        reg below_earlier_q;
+
+        always @(posedge clk) begin
+          below_earlier_q <= tm_commit && pend[SLV_AE_VALID_LSB] && prev_pend[SLV_AE_VALID_LSB] &&
+              pend_start_prb < prev_pend_end;
+        end
+
+        a_commit_refuses_below_earlier :
+        assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
+            below_earlier_q |-> !entry[SLV_AE_VALID_LSB]);
+      end
     end
   endgenerate
 
@@ -222,6 +255,7 @@ bind slv_host slv_host_chk u_host_chk (
     .host_irq_mask_q   (host_irq_mask_q),
     .host_alloc_count_q(host_alloc_count_q),
     .host_act_table    (host_act_table),
+    .host_pend_table   (u_tables.tab_pend),
     .s_apb_pwrite      (s_apb_pwrite),
     .s_apb_paddr       (s_apb_paddr),
     .host_access       (host_access),
