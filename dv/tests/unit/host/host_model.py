@@ -149,15 +149,15 @@ def entry_bits(entry):
     return bits
 
 
-def entry_ok(entry, previous):
-    """Validation of one listed entry against the entry written before it."""
+def entry_ok(entry, earlier):
+    """Validation of one listed entry against the entries listed before it, valid or not."""
     if not 1 <= entry["layers"] <= P["SLV_NUM_LAYER"]:
         return False
     if entry["prb_count"] == 0 or entry["start_prb"] + entry["prb_count"] > P["SLV_NUM_PRB"]:
         return False
     if entry["sym_count"] == 0 or entry["start_sym"] + entry["sym_count"] > P["SLV_NUM_SYM"]:
         return False
-    if previous is not None and entry["start_prb"] < previous["start_prb"] + previous["prb_count"]:
+    if earlier and entry["start_prb"] < max(e["start_prb"] + e["prb_count"] for e in earlier):
         return False
     return True
 
@@ -388,7 +388,7 @@ class HostModel:
             if self.armed:
                 for e in range(self.alloc_count):
                     new_pending[e] = dict(self.shadow[e])
-                    new_pass[e] = entry_ok(self.shadow[e], self.shadow[e - 1] if e else None)
+                    new_pass[e] = entry_ok(self.shadow[e], self.shadow[:e])
             self.pending, self.pend_pass = new_pending, new_pass
         elif commit:
             self.active = [self.pending[e] if self.pend_pass[e] else None for e in range(NUM_ALLOC)]

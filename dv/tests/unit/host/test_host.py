@@ -230,6 +230,30 @@ def random_entry(rng):
     return {name: rng.randrange(1 << width) for name, _, _, width, _ in FIELDS}
 
 
+def qpsk_entry(rnti, start_prb, prb_count, **fields):
+    entry = dict(rnti=rnti, start_prb=start_prb, prb_count=prb_count, start_sym=0, sym_count=14, layers=1,
+                 mod=P["SLV_MOD_QPSK"], scale=1 << P["SLV_SCALE_FRAC"], deadline=0xFFFF)
+    entry.update(fields)
+    return entry
+
+
+# layouts of (start PRB, PRB count, other fields) with the entries that must become active
+ORDER_CASES = [
+    # entry 2 is in order with the refused entry 1 but starts below the end of entry 0
+    ([(100, 10, {}), (5, 1, {}), (6, 2, {})], [0]),
+    # the entry between also has a PRB count of 0
+    ([(100, 10, {}), (5, 0, {}), (5, 2, {})], [0]),
+    # an end past PRB 272 bounds every later entry, also across a refused entry
+    ([(0, 10, {}), (100, 200, {}), (50, 10, {}), (60, 10, {})], [0]),
+    # an entry refused for its layers still bounds the next
+    ([(0, 10, {}), (10, 100, dict(layers=0)), (50, 10, {}), (110, 10, {})], [0, 3]),
+    # in order again at the running maximum, and after it
+    ([(100, 10, {}), (5, 1, {}), (6, 2, {}), (110, 20, {}), (130, 5, {})], [0, 3, 4]),
+    # the maximum held by entry 0 over three refused entries
+    ([(50, 10, {}), (0, 5, {}), (10, 5, {}), (20, 5, {}), (60, 5, {})], [0, 4]),
+]
+
+
 @cocotb.test()
 async def host_reset_and_apb_master(dut):
     """Every register through the APB master: reset values, read/write, PSTRB, errors."""
@@ -592,7 +616,7 @@ async def host_validation_rules(dut):
         await bench.read(P["SLV_REG_CNT_BASE"] + 4 * P["SLV_CNT_INVALID_DESC"])
         await bench.write(P["SLV_REG_IRQ_STATUS"], ALL_IRQ)
 
-    # ordering against the entry before it as written, valid or not
+    # ordering against every earlier entry as written, valid or not
     layouts = [
         [(0, 10), (10, 10), (20, 10)],
         [(0, 10), (9, 10), (30, 10)],
@@ -625,6 +649,32 @@ async def host_validation_rules(dut):
         await bench.idle(1, capture=1)
         await bench.idle(1, commit=1)
         await bench.read_all()
+
+
+@cocotb.test()
+async def host_order_running_maximum(dut):
+    """An entry is in order only at or above the end of every earlier listed entry, valid or not."""
+    bench = HostBench(dut)
+    await bench.start()
+    invalid_counter = P["SLV_REG_CNT_BASE"] + 4 * P["SLV_CNT_INVALID_DESC"]
+    await bench.write(P["SLV_REG_IRQ_MASK"], 1 << P["SLV_IRQ_INVALID_DESC"])
+    invalid = 0
+    for layout, active in ORDER_CASES:
+        for entry, (start, count, fields) in enumerate(layout):
+            await bench.write_entry(entry, qpsk_entry(0xB01 + entry, start, count, **fields))
+        await bench.write(P["SLV_REG_ALLOC_COUNT"], len(layout))
+        await bench.write(P["SLV_REG_ARM"], 1)
+        await bench.idle(1, capture=1)
+        await bench.idle(1, commit=1)
+        invalid += len(layout) - len(active)
+        result = await bench.read(invalid_counter)
+        assert result[1] == invalid, f"INVALID_DESC {result[1]} after {layout}"
+        result = await bench.read(P["SLV_REG_STATUS"])
+        assert result[1] >> P["SLV_ST_ACT_COUNT_LSB"] == len(active), f"ACT_COUNT after {layout}"
+        for entry in range(len(layout)):
+            result = await bench.read(P["SLV_REG_ACTIVE_BASE"] + 16 * entry)
+            assert bool(result[1]) == (entry in active), f"active entry {entry} of {layout}"
+        await bench.write(P["SLV_REG_IRQ_STATUS"], ALL_IRQ)
 
 
 @cocotb.test()
