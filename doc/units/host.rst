@@ -40,8 +40,10 @@ Validation
 A commit can follow its capture by one cycle, so validation is done in the
 capture cycle on the shadow table, which is exactly what is being copied. For
 each listed entry the field checks are one 10-bit addition and one comparison
-deep, and the start PRB is compared with the largest end of the entries before
-it (interface document, section Capture and commit). The pass bits are stored
+deep. The order check compares the start PRB with the end of every earlier
+entry at once and ANDs the results, which equals a comparison with the largest
+of those ends (register map, section Capture and commit) without a chain along
+the table. The pass bits are stored
 with the pending table, and the counts of failing and passing entries are
 formed by a 16-input adder in the same cycle and stored too. The commit then
 only selects entries, adds the stored failing count to counter INVALID_DESC and
