@@ -40,7 +40,10 @@ max-log or approximate option. Its soft output is the linear form
 ``2 sqrt(2) / e`` for QPSK and ``8 / (sqrt(10) e)`` for 16-QAM it equals the
 max-log LLR wherever the max-log LLR is linear in the estimate: every QPSK
 bit, 16-QAM b2 and b3, and 16-QAM b0 and b1 while the component is below
-``2 / sqrt(10)`` in magnitude. Only those LLRs are compared.
+``2 / sqrt(10)`` in magnitude. Only those LLRs are compared, and only where
+the rescaled value is below 120 in magnitude, because the port clips at 127.
+The design's LLRs match within quantization when each compared LLR is within
+one LSB of the 8-bit port of the rescaled value.
 
 The references are checked by plain pytest in
 ``dv/tests/unit/float_ref/test_float_ref.py``: ML against a brute-force loop,
@@ -119,7 +122,9 @@ Each test prints its measured figures in lines of the form
        while the reference is below half of it (section LLR quality)
    * - ``one_layer_matches_py3gpp``
      - one layer, QPSK at 1 dB and 16-QAM at 8 dB
-     - every compared LLR within 2 LSB plus 5% of the rescaled py3gpp value
+     - every compared LLR within one LSB of the 8-bit port of the rescaled
+       py3gpp value, and at least 1,000 LLRs compared, for QPSK and for
+       16-QAM
    * - ``singular_channels_deterministic``
      - zero column, repeated column, all-zero and rank-one channels, the same
        samples sent in two symbols
@@ -210,9 +215,11 @@ design receives.
        the same channels and REs detected as plain allocations in the next
        slot
      - raw BER of the IRC allocations at most 1.25 times the whitened
-       reference's at every point, at least 20 reference errors per point,
-       counters IRC_MISMATCH and COV_MISPLACED zero. The plain detection of
-       the same vectors is reported beside them.
+       reference's at every point, at least 2,000 vectors and 20 reference
+       errors per point, no erased tile, every beat framed as its tile and
+       no beat beyond the last tile, no port monitor error, and counters
+       IRC_MISMATCH and COV_MISPLACED zero. The plain detection of the same
+       vectors is reported beside them.
    * - ``irc_identity_covariance``
      - two 35-PRB allocations per modulation (16-QAM, 64-QAM, 256-QAM, four
        layers) at 15, 21 and 27 dB varied by up to 3 dB, R = nvar I without
@@ -238,6 +245,16 @@ design receives.
      - the four-symbol run of ``four_symbols_sink_80_percent`` with IRC on
        in all four allocations, interference 10 to 30 dB
      - every deadline met, counter LATE_OUTPUT 0 and an empty event log
+
+Each accuracy test collects every failed check of its run before it ends.
+The BER ratio of one point of ``irc_accuracy_64qam`` and of
+``irc_accuracy_256qam`` is a known issue (section Known issues). When that
+ratio is the only failed check, the test is reported as an expected failure
+whose reason gives the point and the ratio measured in the run, and CI does
+not fail. Any other failed check fails the test, alone or beside it, and a
+run that stops before its checks are collected fails as well. When the point
+meets 1.25, the test passes. The rule is held against failure lists of every
+kind by the plain pytest tests of ``test_accept_irc_known_issue.py``.
 
 The SNRs were chosen from the whitened references alone, for a raw BER near
 5e-2, 1e-2 and 2.5e-3 at each interference level (``SNR_DB`` in the test
@@ -534,6 +551,8 @@ EVM on a noiseless channel. Both tests were corrected, and the top-level tests
 were then run again with
 ``cd dv && python3 -m pytest -n 7 -q -rP tests/top``, which passed all 68
 tests in 17 minutes of wall time and printed every figure below.
+``one_layer_matches_py3gpp`` gave the same figures against its target of one
+LSB on the RTL of commit 50ebd1e.
 
 .. list-table:: Throughput and latency
    :header-rows: 1
@@ -783,11 +802,11 @@ value.
      - Result
    * - py3gpp, QPSK, largest error
      - 0.58 LSB over 1,427 LLRs
-     - 2 LSB plus 5%
+     - 1 LSB
      - pass
    * - py3gpp, 16-QAM, largest error
-     - 0.63 LSB over 2,127 LLRs, all within 1 LSB
-     - 2 LSB plus 5%
+     - 0.63 LSB over 2,127 LLRs
+     - 1 LSB
      - pass
    * - singular channels, tiles differing on repeat
      - 0 of 108
@@ -850,7 +869,8 @@ The interference rejection tests were run one test per session with
 ``cd dv && python3 -m pytest -q -s tests/top/test_accept_irc.py::<test>``,
 two sessions at a time, on the RTL of the development worktree before its
 first commit. The accuracy figures below are from runs with the SNRs of
-``SNR_DB``.
+``SNR_DB``, and the three accuracy tests gave the same figures on the RTL of
+commit 50ebd1e.
 
 .. list-table:: Interference rejection, throughput and latency
    :header-rows: 1
@@ -951,12 +971,13 @@ Known issues
 ------------
 
 No acceptance test of the plain path fails. ``irc_accuracy_64qam`` and
-``irc_accuracy_256qam`` fail and are marked as expected failures. At
-interference 30 dB above the noise and the highest SNR, the raw BER is 1.318
-times the whitened K=64 search's at 64-QAM and 27 dB (58 against 44 errors)
-and 1.275 times at 256-QAM and 33 dB (51 against 40 errors), over the limit
-of 1.25. Every other point of the three accuracy tests is at most 1.219. The
-cause is not isolated. The fixed-point study of the Covariance unit chapter
-measures the whitening error at 20 to 30 dB of interference at about 2^-6,
-and states its BER figure for 16-QAM and ML only, where the design meets the
-limit.
+``irc_accuracy_256qam`` fail at one point each and are reported as expected
+failures (section Interference rejection). At interference 30 dB above the
+noise and the highest SNR, the raw BER is 1.318 times the whitened K=64
+search's at 64-QAM and 27 dB (58 against 44 errors) and 1.275 times at 256-QAM
+and 33 dB (51 against 40 errors), over the limit of 1.25. Every other point of
+the three accuracy tests is at most 1.219, and every other check of the two
+tests passes. The cause is not isolated. The fixed-point study of the
+Covariance unit chapter measures the whitening error at 20 to 30 dB of
+interference at about 2^-6, and states its BER figure for 16-QAM and ML only,
+where the design meets the limit.

@@ -149,11 +149,15 @@ Radio timer
 
 ``symbol_strobe`` marks the start of each of the 14 symbols of a slot, and
 ``slot_strobe`` marks the start of a slot. The slot strobe coincides with the
-strobe of symbol 0. Symbol ``k`` of a slot is expected on the RE stream after
-its strobe and before the next one. The detector counts strobes, not cycles,
-so a test may use a shortened symbol period as long as a symbol's REs fit in
-it. ``time_count`` is sampled on the edge that samples ``symbol_strobe`` high,
-and the value becomes the timestamp in TUSER of every LLR beat of that symbol.
+strobe of symbol 0, so ``symbol_strobe`` must be high in every cycle in which
+``slot_strobe`` is high. A slot strobe alone is not supported, because a symbol
+0 offered in its cycle or the next, after a slot that started no symbol, would
+be matched against the old slot's table. Symbol ``k`` of a slot is expected on
+the RE stream after its strobe and before the next one. The detector counts
+strobes, not cycles, so a test may use a shortened symbol period as long as a
+symbol's REs fit in it. ``time_count`` is sampled on the edge that samples
+``symbol_strobe`` high, and the value becomes the timestamp in TUSER of every
+LLR beat of that symbol.
 
 RE stream
 ---------
@@ -163,8 +167,9 @@ increasing order, one subcarrier per beat. TUSER holds the symbol index and
 must be constant over a symbol. TLAST marks subcarrier 3,275. TREADY is low for
 a symbol's first beat until the symbol may start (see the specification,
 section Symbol framing), for the beat that completes a tile until the tile can
-be issued, and while erased tiles of an early-ended symbol are being issued.
-TREADY never depends on TDATA.
+be issued, and after an early end of a symbol up to and including the cycle
+after the issue of its last erased tile (or the cycle after the end, when no
+erased tile is left). TREADY never depends on TDATA.
 
 Channel stream
 --------------
@@ -366,7 +371,7 @@ Dropped quality records
 
 Every tile that a lane detects, erased or not, gives one quality record. The
 record reaches the statistics unit ``SLV_LANE_IN_LAT + SLV_ST_REC_LAT`` cycles
-after the tile is issued (191 cycles with the current latencies), and it
+after the tile is issued (194 cycles with the current latencies), and it
 belongs to the accumulator set of its slot number's parity. After the commit
 that ends slot ``S`` in cycle ``C``, the set of ``S`` drains for 256 cycles and
 is then closed until the page of ``S`` is placed, 2,336 cycles after the
