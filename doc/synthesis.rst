@@ -206,11 +206,11 @@ in the output unit.
      - -312
      - not run
    * - ``slv_top``
-     - 5,314,377
-     - 512,069
-     - 681,859
-     - +4.4
-     - -800
+     - 5,237,104
+     - 512,005
+     - 674,007
+     - +2.4
+     - -992
      - not run
 
 The ``slv_qr`` and ``slv_top`` rows are of the real-valued QR engine. The
@@ -236,42 +236,29 @@ RTL. On the RTL with one module per follower, before the followers were
 written as loops, the speed build (``make synth SYNTH_TOP=slv_qr
 SYNTH_GOAL=speed``) reached 2,619 ps with 1,181,464 cells, limited by the main
 leader unit's pair cycle in cycle 1 (``route_hit_q`` to ``lead_val_q``, 46
-cells). The ``slv_top`` row was measured with ``make synth NPROC=4`` at commit
-``9712677``, whose RTL is that of ``f38bf01``, in 12 min 54 s and 16.9 GB of
-memory. At commit ``f61a07b``, which holds the interference rejection, it had
-5,319,342 cells and +6.0 ps in 17 min 37 s and 17.1 GB, and at commit
-``70c0958``, before the interference rejection, 5,185,127 cells
-and +0.5 ps in 25 min 35 s and 16.8 GB. At commit ``baf4d0d``,
-which adds the interference rejection to the RTL of commit ``1f52826`` (without
-the divider change below), it had 5,282,163 cells and -5 ps on a step of the
-SINR divider, in 18 min 45 s and 16.9 GB. The ``slv_lane`` row is of
-the former complex engine (``slv_qr_sort``, ``slv_qr_order``,
-``slv_cordic_pair`` and ``slv_cordic_dir``, now removed) and has not been
-measured again. On the RTL of commit ``1f52826``, before the divider change
-below, the netlist that the netlist test simulates had 5,332,031 cells and
--95 ps (``make synth NPROC=2``, 34 min 46 s, 14.9 GB), with its latest path on
-a step of the EVM divider.
+cells). The ``slv_lane`` row is of the former complex engine
+(``slv_qr_sort``, ``slv_qr_order``, ``slv_cordic_pair`` and
+``slv_cordic_dir``, now removed) and has not been measured again.
 
-With three engines, the interference rejection and the bounded commit hold
-``slv_top`` has 5,314,377 cells, 2.1 times as many as at commit aba6642, and
-meets the clock by the layout estimate with 4.4 ps to spare. Its latest path
-runs from the lane start of the dispatch into the dot products of the QR
-engine's front end in lane 2 (``dsp_lane_start[2]`` to ``front_dot_q[440]``,
-40 cells). Neither unit changed since commit ``f61a07b``, where the latest
-path ran in the QR engine of lane 1, from ``qr_main_pair_q`` into a follower
-of the tail array (53 cells), with 6 ps. No path of the commit hold is among
-the latest paths. The hold from the channel store gates the commit of the
-timing controller in the same cycle as the commit reaches the other units,
-so only this flat estimate times that path from end to end.
-Before the interference rejection, at commit ``70c0958``, it had 5,185,127
-cells and 0.5 ps to spare, and its four latest paths lay in the QR engine of
-lane 2 with 0.5 to 11 ps of slack. At commit ``88a075c``, before the statistics divider registered
-its trial difference (Quality statistics unit chapter, section Formation), it
-had 5,241,909 cells and missed the clock by 61 ps on a step of the SINR
-divider (``div_den_q`` to ``div_rem_q``, 55 cells). On the RTL with one
-module per follower it had 5,350,363 cells and -102 ps, and 5,419,148 cells
-and -71 ps once the leader units' copies of the step-start flag were kept
-apart.
+The ``slv_top`` row was measured with ``make synth NPROC=4`` at commit
+``94bc625``, in 14 min 30 s and 17.0 GB of memory. This run has the
+constraints in which the reset of a unit is timed at its inputs and the
+minimum port delays come from the flops of the fast corner (see Constraints).
+Its netlist is the one that the netlist test simulates (Verification, section
+Netlist test). With three engines, the interference rejection and the bounded
+commit hold, ``slv_top`` has 5,237,104 cells and meets the clock by the layout
+estimate with 2.4 ps to spare. Its latest path runs in the QR engine of lane
+1, from the control register ``qr_main_pair_q`` into a follower of the tail
+array (``col_pair_q[1][3]``, 42 cells), and the next three register paths lie
+in the QR engines of lanes 1 and 2 with 7 to 10 ps. No path of the commit hold
+is among the latest paths. The hold from the channel store gates the commit of
+the timing controller in the same cycle as the commit reaches the other units,
+so only this flat estimate times that path from end to end. At commit
+``9712677``, whose RTL differs only in the order check of the host tables and
+which had the former constraints, ``slv_top`` had 5,314,377 cells and +4.4 ps
+in 12 min 54 s and 16.9 GB, with its latest path from the lane start of the
+dispatch into the QR engine's front end (``dsp_lane_start[2]`` to
+``front_dot_q[440]``, 40 cells).
 
 The rows of ``slv_kbest``, ``slv_soft`` and ``slv_lane`` were measured at
 commit aba6642, with the third candidate lane (``make synth SYNTH_TOP=<unit>``).
@@ -286,13 +273,8 @@ grew from -249 to -348 ps, on the minima that now take slot 2. The row of
 ``slv_host`` and the ``slv_stats`` figure of the layout table below were
 measured at commit afcfb3b, with the counter-hypotheses of
 the last two levels and the count of dropped quality records. Their speed
-builds were not run. At commit aba6642, with the former engine, ``slv_top``
-had 2,540,463 cells and +88 ps, on a latest path from the vector count of the
-lane quality unit into its signal energy sum. At commit afcfb3b ``slv_top`` had
-2,409,439 cells and +1 ps on the same path. At commit 62cef9c ``slv_top`` had 2,306,330 cells and +95 ps. The other rows were
-not synthesized again after that change. At commit eae4b94, the first with the detection order, it had
-2,291,693 cells and +64 ps, and before the detection order, at commit bae3609,
-2,056,684 cells and +39 ps.
+builds were not run. The other rows were not synthesized again after that
+change.
 
 The rows of ``slv_stats_acc`` and ``slv_lane_quality`` were measured at
 commit ``baf4d0d``, the commit that adds the interference rejection, each with
@@ -414,34 +396,20 @@ from input to output. Built for speed it reaches 981 ps.
      - ``lq_sig_acc_q[279]``
      - 46
    * - ``slv_top``
-     - ``u_dispatch.dsp_lane_start[2]``
-     - ``g_lane[2].u_lane.u_qr.u_front.front_dot_q[440]``
-     - 40
+     - ``g_lane[1].u_lane.u_qr.qr_main_pair_q``
+     - ``g_lane[1].u_lane.u_qr.u_tail_cols.u_followers.col_pair_q[1][3]``
+     - 42
 
 Open timing misses
 ------------------
 
-``slv_top`` meets 2.713 ns at the slow corner by the layout estimate with 4.4
-ps to spare (``make synth NPROC=4`` at commit ``9712677``). Its latest path
-runs from the lane start of the dispatch into the front end of the QR engine
-(40 cells). The layout of ``slv_qr_front`` holds the part of it from
-``front_in_valid``, with 205 ps to spare against a port delay of 814 ps, and
-no layout holds the whole path. In the estimate one net of the path drives 37
-pins from a small inverter, with a slew of 579 ps, and the layout will buffer
-it. At commit ``f61a07b`` the latest path ran from the engine's control
-register ``qr_main_pair_q`` into a follower of the tail array (53 cells, 6
-ps), and at commit ``70c0958`` with 0.5 ps it ran from ``qr_main_idx_q`` (46
-cells), one of the control paths of the engine that no laid-out sub-unit holds
-(see Units above 40,000 cells). The step of the statistics dividers, the
-latest path at commit ``88a075c`` with -61 ps and before that the EVM
-divider's with -71 ps, is no longer among the latest paths of the estimate. A
-divider now registers its trial difference for both outcomes of a quotient
-bit, so the borrow of the subtraction no longer drives the select of the
-remainder in the same cycle. ``slv_top`` has not been built with a higher
+``slv_top`` meets 2.713 ns at the slow corner by the layout estimate with 2.4
+ps to spare (``make synth NPROC=4`` at commit ``94bc625``). Its latest path,
+the hand-over from the main array of the QR engine in lane 1 to its tail array
+(see Results), is held whole by no laid-out sub-unit (see Not run), so the
+estimate is its only figure. ``slv_top`` has not been built with a higher
 effort or for speed, so its margin beyond the estimate is not known. No row of
-the table of size and setup slack misses by the layout estimate. Before the
-new engine the shortest margins were those of ``slv_kbest`` (0 ps) and
-``slv_top`` (1 ps) at commit afcfb3b.
+the table of size and setup slack misses by the layout estimate.
 
 The real-valued QR engine alone meets the clock by the layout estimate with
 2 ps to spare, and its netlist before repair misses it by 640 ps. Built for

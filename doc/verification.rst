@@ -1440,8 +1440,8 @@ The top-level tests reach the design through VPI, under which the simulator
 takes about ten times the memory of the same design under a plain testbench.
 Scaled from the 17.8 GB that the flat netlist of the former QR engine (2.3
 million cells) took, the present netlist would need about 41 GB, more than the
-24 GB of the machine. The two tests of ``dv/tests/gate/gate_top_tiles.py`` are
-therefore recorded on the RTL and replayed on the netlist by
+24 GB of the machine. The three tests of ``dv/tests/gate/gate_top_tiles.py``
+are therefore recorded on the RTL and replayed on the netlist by
 ``dv/tests/gate/slv_gate_replay_tb.sv``. The recording is an ordinary run of
 the test, whose scoreboard checks the RTL against the model. It writes every
 input at time 0, after the power-on reset and at every falling edge. Once the
@@ -1463,15 +1463,15 @@ at their times and checks the following 1 ps before every rising edge:
 At the end, the numbers of beats and counter reads must equal the predicted
 ones. Any error makes the replay exit with a failure. The expected values come
 from the model, and the RTL run supplies only the stimulus, whose transfer
-cycles are also the model's input. The sink is always ready in both tests, so
+cycles are also the model's input. The sink is always ready in the three tests, so
 the replay does not cover a stalled LLR stream.
 
-Both netlists were synthesized from the RTL of commit 1f52826. ``make
-gatesim`` was run at commit 979b817 on the netlist of ``make synth`` and at
-f597913 on the netlist of ``make gatesim-synth``. The times are wall times on
-the shared 8-core machine, with two threads for synthesis and simulation. The
-netlist is built by the first step and taken from the build cache by the
-later ones.
+The flat netlist was synthesized by ``make synth NPROC=4`` at commit 94bc625,
+and ``make gatesim`` was run on it at the same commit. The lighter netlist was
+synthesized from the RTL of commit 1f52826 and simulated at f597913, before
+the interference rejection test was added. The times are wall times on the
+shared 8-core machine, with two simulation threads. The netlist is built by
+the first step and taken from the build cache by the later ones.
 
 .. list-table:: Netlist test
    :header-rows: 1
@@ -1481,28 +1481,33 @@ later ones.
      - Result
      - Wall time
      - Peak memory
-   * - ``make synth NPROC=2``
-     - 5,332,031 cells, 504,408 registers, -95 ps by the layout estimate
-     - 34 min 46 s
-     - 14.9 GB
+   * - ``make synth NPROC=4``
+     - 5,237,104 cells, 512,005 registers, +2.4 ps by the layout estimate
+     - 14 min 30 s
+     - 17.0 GB
    * - reset check
      - pass, 400 cycles checked
-     - 35 s
-     - 7.9 GB
+     - 22 s
+     - 7.7 GB
    * - ``one_prb_short_symbol`` replayed
      - pass, 525 cycles, 24 of 24 beats with 384 LLR values, 49 offered
        transfers, 8 counter reads, 0 errors
-     - 55 s
-     - 8.0 GB
+     - 29 s
+     - 7.8 GB
    * - ``one_allocation_one_symbol`` replayed
      - pass, 3,798 cycles, 48 of 48 beats with 768 LLR values, 3,353
        offered transfers, 8 counter reads, 0 errors
-     - 114 s
-     - 9.2 GB
+     - 60 s
+     - 8.9 GB
+   * - ``two_prb_irc_short_symbol`` replayed
+     - pass, 745 cycles, 30 of 30 beats with 432 LLR values, 161 offered
+       transfers, 11 counter reads, 0 errors
+     - 39 s
+     - 8.7 GB
    * - ``make gatesim`` whole (RTL, then netlist)
      - pass
-     - 4 min 26 s
-     - 9.2 GB
+     - 3 min 26 s
+     - 8.9 GB
    * - ``make gatesim-synth NPROC=2``
      - 5,067,196 cells, 504,446 registers
      - 11 min 58 s
@@ -1524,14 +1529,13 @@ later ones.
      - 5 min 2 s
      - 6.1 GB
 
-The row of ``make gatesim-synth`` is of its command, run before the target
-was added. The target itself wrote the same netlist, byte for byte, in 9 min
-5 s and 5.1 GB. Each recording on the RTL passed against the model in 6 to 13
-s and 0.8 GB, and on the RTL the replays and the two tests through VPI passed
-as well. A second run of the three netlist steps on the netlist of ``make
-synth`` took 38, 72 and 138 s, with a peak of 8.6 GB. The synthesis with the
-lane kept does not time the paths across the lane's ports, so its slack is no
-timing figure of the design.
+The row of ``make gatesim-synth`` is of its command, run before the target was
+added. The target itself wrote the same netlist, byte for byte, in 9 min 5 s
+and 5.1 GB. In the run at 94bc625 each recording on the RTL passed against the
+model in 4 to 8 s and 0.8 GB, and on the RTL the three replays and the two
+tests through VPI passed as well. The synthesis with the lane kept does not
+time the paths across the lane's ports, so its slack is no timing figure of
+the design.
 
 In a copy of the lighter netlist with the D input of bit 7 of the soft-output
 unit's LLR register tied high in the lane module, the short replay failed with
