@@ -23,15 +23,18 @@ class Allocation:
     deadline: int = 0xFFFF
     irc: bool = False
 
-    def valid_after(self, previous_end):
-        """Validity at commit; previous_end is the end PRB of the entry before, or None."""
+    def valid_after(self, highest_end):
+        """Validity at commit; highest_end is the highest end PRB as written of the entries before, or None.
+
+        Invalid entries count as well, so none of them can hide an overlap with an entry ahead of it.
+        """
         if not 1 <= self.layers <= 4:
             return False
         if self.prb_count == 0 or self.start_prb + self.prb_count > spec.SLV_NUM_PRB:
             return False
         if self.sym_count == 0 or self.start_sym + self.sym_count > spec.SYMBOLS_PER_SLOT:
             return False
-        return previous_end is None or self.start_prb >= previous_end
+        return highest_end is None or self.start_prb >= highest_end
 
     def tiles(self):
         first = self.start_prb * spec.SLV_TILES_PER_PRB
@@ -552,14 +555,15 @@ class TopModel(EventConditions):
         self.stats.commit(cycle, self.active, self.epoch, why, self.strobe_log)
         table = self.pending
         entries = []
-        previous_end = None
+        highest_end = None
         for entry in table.entries:
-            if entry.valid_after(previous_end):
+            if entry.valid_after(highest_end):
                 entries.append(entry)
             else:
                 entries.append(None)
                 self.counters["INVALID_DESC"] += 1
-            previous_end = entry.start_prb + entry.prb_count
+            end = entry.start_prb + entry.prb_count
+            highest_end = end if highest_end is None else max(highest_end, end)
         self.active = _Table(table.slot, entries, table.strobe_index)
         self.pending = None
         self.last_started = -1

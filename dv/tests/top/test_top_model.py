@@ -1,6 +1,7 @@
 from model import spec_constants as spec
 from model.top_model import Allocation, TopModel, compare, check_stream_invariants
 from tb.apb import ApbResult, descriptor_words, entry_address
+from tb.cases import allocation_case
 from tb.chan_source import ChannelBeat, pack_channel_row
 from tb.llr_sink import LlrBeat
 from tb.radio_timer import Strobe
@@ -8,6 +9,7 @@ from tb.re_source import ReBeat
 
 RESETS = [(0, 5, 9)]
 STROBE_TIME = 1000
+ORDER_CASES = ("overlap_hidden_by_invalid_entry", "overlap_hidden_by_empty_entry", "in_order_after_hidden_overlap")
 
 
 class Timeline:
@@ -193,6 +195,20 @@ def test_invalid_descriptors_are_counted_and_skipped():
     model, expected = timeline.run()
     assert model.counters["INVALID_DESC"] == 4
     assert {t.entry.rnti for t in model.tiles} == {1}
+
+
+def test_allocation_order_against_every_earlier_end():
+    for name in ORDER_CASES:
+        case = allocation_case("alloc_order.csv", name)
+        timeline = Timeline()
+        timeline.program(case.table)
+        timeline.strobe(slot=True)
+        timeline.symbol(0)
+        model, _ = timeline.run()
+        active = [entry for entry, alloc in enumerate(model.active.entries) if alloc is not None]
+        assert active == case.active, name
+        assert model.counters["INVALID_DESC"] == len(case.table) - len(case.active), name
+        assert {t.entry.rnti for t in model.tiles} == {case.table[entry].rnti for entry in case.active}, name
 
 
 def test_source_ahead_of_strobe_is_a_violation():
