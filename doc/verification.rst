@@ -177,7 +177,8 @@ Tests
 
 Tests are run with ``cd dv && SLV_BUILD_DIR=<build> python3 -m pytest -q
 tests/top``. Every test prints what it measured. The top is built once per
-source state and shared by the tests. Seeds are named constants in each file.
+source state and shared by the tests. Seeds are named constants in each file,
+and fixed allocation tables are named cases in ``dv/tests/cases``.
 ``SLV_TOP_SOURCES`` (a file of source paths), ``SLV_TOP_INCLUDE`` and
 ``SLV_TOP_BUILD`` build the top from another copy of the sources under another
 build name, for instance a snapshot of one commit.
@@ -190,8 +191,9 @@ build name, for instance a snapshot of one commit.
      - Checks
    * - ``test_top_model.py``
      - the model alone on hand-made logs: packet lengths per mode, DMRS modes,
-       erasures, framing faults, skipped slots, invalid entries, writes in the
-       strobe cycle, and that the comparison catches each kind of fault
+       erasures, framing faults, skipped slots, invalid entries, the order of
+       entries against every earlier end, writes in the strobe cycle, and that
+       the comparison catches each kind of fault
    * - ``registers_first_access_and_map``
      - an APB read waiting through reset completes on the ready edge, reset
        values, every read-write register and shadow word, PSLVERR on writes to
@@ -215,6 +217,15 @@ build name, for instance a snapshot of one commit.
    * - ``missing_tlast_on_symbol_13``
      - the next slot's symbol 0 right behind a symbol 13 without TLAST is
        detected in full
+   * - ``allocation_order_hidden_by_invalid_entry``
+     - an entry overlapping entry 0 behind an entry that is itself out of
+       order is made invalid: INVALID_DESC, the active table and STATUS, and
+       only entry 0's tiles on the LLR stream with TLAST on its last beat
+   * - ``allocation_order_hidden_by_empty_entry``
+     - the same with the entry in between invalid for a PRB count of 0
+   * - ``allocation_order_restored_after_hidden_entry``
+     - an entry that starts exactly at the highest earlier end, after a hidden
+       overlap, is activated and detected with its own layers and modulation
    * - ``symbol0_at_slot_start``
      - a deferred commit with the next slot's symbol 0 queued ahead of its
        strobe, symbol 0 offered in the cycle after the slot strobe with a new

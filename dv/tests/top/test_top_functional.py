@@ -5,7 +5,8 @@ import cocotb
 from model import spec_constants as spec
 from model.top_model import Allocation
 from tb import SlvEnv
-from tb.apb import entry_address
+from tb.apb import descriptor_words, entry_address
+from tb.cases import allocation_case
 from tb.runner import run_top
 from tb.scoreboard import Scoreboard
 from tb.sequences import full_band_alloc_cycles, send_channels, send_symbol, wait_until
@@ -18,8 +19,13 @@ SEED_FRAMING_SINK = 6104
 SEED_SYMBOL13 = 6105
 SEED_DMRS = 6106
 SEED_DMRS_SINK = 6107
+SEED_ORDER_INVALID = 6108
+SEED_ORDER_EMPTY = 6109
+SEED_ORDER_RESTORED = 6110
 
 QPSK, QAM16, QAM64, QAM256 = (spec.SLV_MOD_QPSK, spec.SLV_MOD_QAM16, spec.SLV_MOD_QAM64, spec.SLV_MOD_QAM256)
+TABLE_WORDS = spec.SLV_NUM_ALLOC * spec.SLV_DW_PER_ENTRY
+ORDER_CASES = "alloc_order.csv"
 
 MIXED = [
     Allocation(0x0101, 0, 4, layers=4, mod=QAM256, scale=16),
@@ -219,6 +225,94 @@ async def missing_tlast_on_symbol_13(dut):
     assert len(slot1) == 9 and not any(t.erase for t in slot1)
 
 
+async def allocation_order(dut, name, seed):
+    """One slot of an alloc_order.csv case after reset, one full symbol, and the commit's outcome."""
+    env, scenario = await bring_up(dut, seed)
+    case = allocation_case(ORDER_CASES, name)
+    await env.apb.program_slot(case.table)
+    send_channels(env, scenario, case.table, slot=0, skip=case.skipped())
+    await env.ch.wait_idle(40000)
+    env.timer.schedule(env.clock.cycle() + 10, slot=True)
+    await env.timer.wait_strobe()
+    send_symbol(env, scenario, case.table, 0, 0)
+    await env.re.wait_idle(20000)
+    await env.wait_llr_idle()
+
+    status = await env.apb.read_reg("STATUS")
+    active_words = [(await env.apb.read(spec.SLV_REG_ACTIVE_BASE + 4 * word)).data for word in range(TABLE_WORDS)]
+    counters = await env.apb.read_counters()
+    board = Scoreboard(env)
+    board.predict()
+    model = board.model
+    assert model.active is not None, "the model saw no commit"
+    errors = []
+
+    # the model against the case
+    modelled = [entry for entry, alloc in enumerate(model.active.entries) if alloc is not None]
+    if modelled != case.active:
+        errors.append(f"model: entries {modelled} active, the case expects {case.active}")
+    invalid = len(case.table) - len(case.active)
+    if counters["INVALID_DESC"] != invalid:
+        errors.append(f"INVALID_DESC reads {counters['INVALID_DESC']}, expected {invalid}")
+
+    # active table and STATUS
+    for entry in range(spec.SLV_NUM_ALLOC):
+        alloc = model.active.entries[entry] if entry < len(model.active.entries) else None
+        want = descriptor_words(alloc) if alloc is not None else [0] * spec.SLV_DW_PER_ENTRY
+        got = active_words[spec.SLV_DW_PER_ENTRY * entry:spec.SLV_DW_PER_ENTRY * (entry + 1)]
+        if got != want:
+            errors.append(f"ACTIVE entry {entry} reads {[f'0x{w:08x}' for w in got]}, "
+                          f"expected {[f'0x{w:08x}' for w in want]}")
+    expected_status = ((int(model.armed) << spec.SLV_ST_ARMED) | (1 << spec.SLV_ST_ACTIVE)
+                       | (int(model.pending is not None) << spec.SLV_ST_PENDING)
+                       | (model.active.slot << spec.SLV_ST_ACT_SLOT_LSB)
+                       | (model.active.slot << spec.SLV_ST_PEND_SLOT_LSB) | (len(modelled) << spec.SLV_ST_ACT_COUNT_LSB))
+    if status != expected_status:
+        errors.append(f"STATUS reads 0x{status:08x}, expected 0x{expected_status:08x}")
+
+    # exactly the active entries' tiles, unerased, each ending with TLAST
+    plan = []
+    for entry in case.active:
+        alloc = case.table[entry]
+        vectors = bin(alloc.vmask(0)).count("1")
+        beats = len(alloc.tiles()) * spec.tile_beats(vectors, alloc.layers, alloc.mod) if vectors else 0
+        plan += [(entry, alloc.rnti, position == beats - 1) for position in range(beats)]
+    observed = env.sink.beats
+    if len(observed) != len(plan):
+        errors.append(f"{len(observed)} LLR beats, expected {len(plan)} for the tiles of entries {case.active}")
+    for position, beat in enumerate(observed):
+        if position >= len(plan):
+            errors.append(f"LLR beat {position} beyond the active entries' tiles: RNTI 0x{beat.rnti:03X}, "
+                          f"TLAST {int(beat.last)}, erased {int(beat.erase)}")
+            break
+        entry, rnti, last = plan[position]
+        if (beat.rnti, beat.last, beat.erase) != (rnti, last, False):
+            errors.append(f"LLR beat {position}: RNTI 0x{beat.rnti:03X}, TLAST {int(beat.last)}, erased "
+                          f"{int(beat.erase)}, expected entry {entry} with RNTI 0x{rnti:03X}, TLAST {int(last)}, "
+                          "not erased")
+            break
+
+    cocotb.log.info("measured: STATUS 0x%08x, INVALID_DESC %d, %d LLR beats, TLAST on beats %s", status,
+                    counters["INVALID_DESC"], len(observed), [k for k, beat in enumerate(observed) if beat.last])
+    env.log_summary()
+    board.check(check_timing=True, counters=counters, extra_errors=errors)
+
+
+@cocotb.test()
+async def allocation_order_hidden_by_invalid_entry(dut):
+    await allocation_order(dut, "overlap_hidden_by_invalid_entry", SEED_ORDER_INVALID)
+
+
+@cocotb.test()
+async def allocation_order_hidden_by_empty_entry(dut):
+    await allocation_order(dut, "overlap_hidden_by_empty_entry", SEED_ORDER_EMPTY)
+
+
+@cocotb.test()
+async def allocation_order_restored_after_hidden_entry(dut):
+    await allocation_order(dut, "in_order_after_hidden_overlap", SEED_ORDER_RESTORED)
+
+
 def run(testcase, seed):
     run_top("test_top_functional", Path(__file__).parent, testcase, seed)
 
@@ -241,3 +335,15 @@ def test_framing_errors():
 
 def test_missing_tlast_on_symbol_13():
     run("missing_tlast_on_symbol_13", SEED_SYMBOL13)
+
+
+def test_allocation_order_hidden_by_invalid_entry():
+    run("allocation_order_hidden_by_invalid_entry", SEED_ORDER_INVALID)
+
+
+def test_allocation_order_hidden_by_empty_entry():
+    run("allocation_order_hidden_by_empty_entry", SEED_ORDER_EMPTY)
+
+
+def test_allocation_order_restored_after_hidden_entry():
+    run("allocation_order_restored_after_hidden_entry", SEED_ORDER_RESTORED)
