@@ -245,6 +245,8 @@ ORDER_CASES = [
     ([(100, 10, {}), (5, 0, {}), (5, 2, {})], [0]),
     # an end past PRB 272 bounds every later entry, also across a refused entry
     ([(0, 10, {}), (100, 200, {}), (50, 10, {}), (60, 10, {})], [0]),
+    # an end above 511 bounds later entries at its full width
+    ([(0, 10, {}), (500, 100, {}), (50, 10, {}), (300, 10, {})], [0]),
     # an entry refused for its layers still bounds the next
     ([(0, 10, {}), (10, 100, dict(layers=0)), (50, 10, {}), (110, 10, {})], [0, 3]),
     # in order again at the running maximum, and after it
