@@ -12,8 +12,9 @@ are left out.
 Constraints
 -----------
 
-``syn/constraints.sdc`` serves every top. It names only ``clk``, ``rst_n`` and
-the port lists, so it applies unchanged to a unit and to ``slv_top``.
+``syn/constraints.sdc`` serves every top. It names only ``clk``, ``rst_n``,
+the port lists and the stages of the reset synchronizer, so it applies
+unchanged to a unit and to ``slv_top``.
 
 .. list-table::
    :header-rows: 1
@@ -24,25 +25,45 @@ the port lists, so it applies unchanged to a unit and to ``slv_top``.
      - 2,713 ps (368.64 MHz)
    * - Clock uncertainty
      - 50 ps
-   * - Input delay on every input but ``clk`` and ``rst_n``
-     - 814 ps maximum, 136 ps minimum (0.30 and 0.05 of the period)
+   * - Input delay on every input but ``clk``, ``rst_n`` included
+     - 814 ps maximum (0.30 of the period), 32 ps minimum
    * - Output delay on every output
-     - 814 ps maximum, 136 ps minimum
+     - 814 ps maximum, -35 ps minimum
    * - Output load
      - 2 fF
    * - Input drive
      - ``BUFx2_ASAP7_75t_R``
-   * - ``rst_n``
+   * - ``rst_n`` to the stages of ``u_sync_reset`` (``slv_top`` only)
      - false path
 
 The port delays assume that the neighbouring logic launches and captures on
 ``clk`` with registers near its ports. A path from an input of a unit to one
 of its outputs therefore has 0.40 of the period less the uncertainty, which
-is about 1,035 ps. ``rst_n`` of the top only clears the reset synchronizer,
-and ``rst_n`` of a unit is the synchronized reset, so neither is timed here.
-The synchronized reset of the top reaches 12,914 asynchronous clear pins and
-is left without a buffer tree. Its slew, load, recovery and removal are
-therefore left to the layout, where the tree is built.
+is about 1,035 ps. The minimum delays stand for the fastest neighbour at BC.
+The minimum input delay is the smallest clock-to-output delay of the two
+flops that synthesis uses (``DFFHQNx1_ASAP7_75t_R`` and
+``DFFASRHQNx1_ASAP7_75t_R``) in the FF library of the kit, 32.2 ps at 5 ps of
+clock slew and 0.72 fF. The minimum output delay is minus the largest hold
+time of the same flops in that library, 34.6 ps rounded up to 35 ps, so that
+each output meets the hold requirement of the register that receives it.
+
+In ``slv_top``, ``rst_n`` only clears the two stages of the reset
+synchronizer ``u_sync_reset``, whose release is retimed to ``clk``, and the
+path from ``rst_n`` to those stages is a false path. No unit holds the
+synchronizer, so the false path applies in ``slv_top`` alone. In a unit,
+``rst_n`` is the synchronized reset on the asynchronous clear of its control
+registers (``dsp_lane_start`` in the dispatcher, for example), and it is
+timed as an input with the port delays above. Every unit layout therefore
+checks recovery and removal at each clear pin, and ``6_layout_check.rpt`` of
+the layout gives the worst of each at both corners (see Passing a layout).
+
+Synthesis leaves reset nets without buffers and does not time ``rst_n``
+(Tools, section Synthesis). It does not time hold either, so the minimum delays
+act only in the layout. The layout builds the reset tree inside each unit and
+times it. The top-level tree from the synchronizer to the ``rst_n`` ports of
+the units is not laid out, and the input delay of a unit's ``rst_n`` is its
+budget: the synchronized reset must reach the port between 32 ps and 814 ps
+after the clock edge.
 
 Running
 -------
@@ -425,7 +446,7 @@ Open timing misses
 ps to spare (``make synth NPROC=4`` at commit ``9712677``). Its latest path
 runs from the lane start of the dispatch into the front end of the QR engine
 (40 cells). The layout of ``slv_qr_front`` holds the part of it from
-``front_in_valid``, with 205 ps to spare against a port delay of 814 ps, and
+``front_in_valid``, with 77 ps to spare against a port delay of 814 ps, and
 no layout holds the whole path. In the estimate one net of the path drives 37
 pins from a small inverter, with a slew of 579 ps, and the layout will buffer
 it. At commit ``f61a07b`` the latest path ran from the engine's control
@@ -462,8 +483,10 @@ pair index itself (commit ``0ce16c9``), and ``lead_first`` only gates the flip
 output. Its layout then closes at both corners (see Units above 40,000
 cells).
 
-The conversion of one row, ``slv_qr_conv_row``, misses setup at WC by 966 ps
-in its layout, so ``make pnr`` fails on it (see Units above 40,000 cells).
+The conversion of one row, ``slv_qr_conv_row``, misses setup at WC by
+1,002 ps in its layout, so ``make pnr`` fails on it (see Units above 40,000
+cells). The layouts of ``slv_dispatch`` and ``slv_stats_acc`` miss hold, by
+49.8 ps and 0.6 ps at BC (see Layout results).
 
 Findings
 --------
@@ -494,12 +517,12 @@ Every unit under 40,000 cells is placed and routed whole by the stock
 OpenROAD-flow-scripts flow on the ASAP7 platform, starting from the netlist of
 synthesis. A larger unit is laid out by its own sub-units, each under that
 size, as described below. All units share ``syn/config.mk``, with the unit as
-``DESIGN_NAME``, and ``syn/constraints.sdc`` as it stands for synthesis. The
+``DESIGN_NAME``, and ``syn/constraints.sdc`` as it stands. The
 layout is timed at two corners, WC with the SS libraries and BC with the FF
 libraries, with propagated clocks and the parasitics extracted from the
 routed layout. Synthesis for layout keeps every register in its own polarity
 and keeps its inner stages for the equivalence check, and is otherwise the
-same as ``make synth``.
+same as ``make synth``, which leaves ``rst_n`` untimed (see Constraints).
 
 .. list-table:: Settings of ``syn/config.mk``
    :header-rows: 1
@@ -519,6 +542,8 @@ same as ``make synth``.
      - 2 um by 2 um
    * - ``PLACE_PINS_ARGS``
      - pins on every track
+   * - ``HOLD_SLACK_MARGIN``
+     - 10 ps for ``slv_chan_store``, none for the other units
    * - ``POST_CTS_TCL``
      - ``syn/hold_repair.tcl``
    * - ``POST_FINAL_REPORT_TCL``
@@ -527,14 +552,17 @@ same as ``make synth``.
 ``slv_dispatch`` and ``slv_ingest`` have about 2,500 port bits, which is more
 than every second track of their die edge holds, so pins are placed on every
 track. The stock hold repair stops after adding a fifth of the instance
-count in buffers, which leaves hundreds of hold violations at BC. The hook
-after clock tree synthesis therefore repeats the repair with a higher limit
-before routing.
+count in buffers, which leaves thousands of hold violations at BC. The hook
+after clock tree synthesis therefore repeats the repair before routing, in
+passes that each add at most one buffer per instance, up to three passes.
+The margin of the channel store is explained under Covariance unit and
+whitening store.
 
 Every port has its own minimum and maximum delay (see Constraints), so hold
 at the unit's edge is checked against the earliest arrival that a
 neighbouring register can give, and setup against the latest. The only
-timing exception is the false path from ``rst_n``.
+timing exception is the false path into the reset synchronizer, which no unit
+holds.
 
 Register-file abstract
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -563,7 +591,7 @@ to extend.
 Units above 40,000 cells
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``slv_output`` synthesizes to 40,129 cells for layout. It is only just over
+``slv_output`` synthesizes to 40,105 cells for layout. It is only just over
 the limit, so it is laid out whole.
 
 The covariance unit ``slv_irc`` (44,712 cells for layout) and the channel
@@ -671,30 +699,30 @@ paths from register to register whole.
      - Register to output
      - Input to output
    * - ``slv_qr_lead``
-     - +159
-     - +805
-     - +183
-     - +298
+     - +131
+     - +665
+     - +179
+     - +195
    * - ``slv_qr_col``
-     - +95
-     - +52
-     - +1,158
+     - +115
+     - +45
+     - +1,202
      - none
    * - ``slv_qr_front``
-     - +348
-     - +205
-     - +338
+     - +249
+     - +77
+     - +260
      - none
    * - ``slv_qr_out``
-     - +2,269
-     - +274
-     - +1,464
+     - +2,099
+     - +87
+     - +1,452
      - none
    * - ``slv_qr_conv_row``
      - none
      - none
      - none
-     - -966
+     - -1,002
 
 .. list-table:: Paths held by the QR engine's sub-units
    :header-rows: 1
@@ -732,11 +760,12 @@ paths from register to register whole.
 
 The leader pair cycle, which the delay estimates of the Sorted QR engine
 chapter put at 2,950 ps and at 3,130 ps in cycle 1, closes in the layout of
-``slv_qr_lead`` with 159 ps of setup slack at WC. The follower pair cycle
-closes in the layout of ``slv_qr_col`` with 95 ps from register to register
-and 52 ps from the shift selects, which the column takes at 0.30 of the
-period. In the engine the selects are decoded in ``slv_qr_cols`` from the
-control registers of ``slv_qr``.
+``slv_qr_lead`` with 131 ps of setup slack at WC. The follower pair cycle
+closes in the layout of ``slv_qr_col`` with 115 ps from register to register
+and 45 ps from the shift selects of the first micro-step
+(``col_first_select``), which the column takes at 0.30 of the period. In the
+engine the selects are decoded in ``slv_qr_cols`` from the control registers
+of ``slv_qr``.
 
 Four paths of the QR engine and two of the lane are not held whole by a
 laid-out sub-unit that passes.
@@ -752,7 +781,7 @@ laid-out sub-unit that passes.
        followers
      - ``slv_qr``, with ``slv_qr_lead`` and ``slv_qr_col`` on either side
      - Each layout holds its part against a port delay of 0.30 of the
-       period. t reaches the leader unit's outputs with 183 ps to spare, and
+       period. t reaches the leader unit's outputs with 179 ps to spare, and
        the delay estimates of the Sorted QR engine chapter put it in the
        middle of the cycle.
    * - main array into the tail array, ``cols_next`` of rows 5 to 7 of the
@@ -768,8 +797,8 @@ laid-out sub-unit that passes.
      - The path runs in one cycle from the registers of the follower array
        to those of the leader unit, and no module smaller than the engine
        holds both. Laid out alone the row gets 0.40 of the period from input
-       to output and misses it at WC by 966 ps (``row_place[4]`` to
-       ``row_value[28]``, ``make pnr PNR_UNITS=slv_qr_conv_row``).
+       to output and misses it at WC by 1,002 ps (``row_place[6]`` to
+       ``row_value[26]``, ``make pnr PNR_UNITS=slv_qr_conv_row``).
    * - control of the engine into the follower arrays (``qr_main_pair_q``,
        ``qr_main_idx_q`` and ``qr_main_first_q``)
      - ``slv_qr``
@@ -800,56 +829,49 @@ Covariance unit and whitening store
 
 The covariance unit ``slv_irc`` is laid out whole, so it holds all of its own
 paths, and its sub-units ``slv_irc_chol``, ``slv_irc_rsqrt`` and
-``slv_irc_wcol`` are not laid out alone. Its worst path after routing is a
-complex update of the factorization (``u_chol.chol_cu_dst_s2[2]`` to
-``u_chol.chol_im_q[5][42]``, +332 ps at WC), and its worst path from input to
-output runs from the channel TUSER to the clear enable of the whitening store
-(``irc_in_user[12]`` to ``ws_clr_en``, +339 ps). At commit ``aed6705`` the
-same two kinds of path had +386 and +393 ps, and at commit ``baf4d0d`` +329
-and +340 ps.
+``slv_irc_wcol`` are not laid out alone. Its worst setup path at WC runs from
+the channel TUSER to the clear enable of the whitening store
+(``irc_in_user[12]`` to ``ws_clr_en``, +104 ps), through the hold buffers at
+the input, and its worst path from register to register runs from the beat
+counter of the drain into the column unit (``irc_issue_q[0]`` to
+``u_wcol.g_row[3].g_elem[2].g_lower.wcol_ii_s1[29]``, +278 ps).
 
 Inside the channel store the unit's inputs come after the admission logic, and
-the worst setup slack at WC of ``slv_chan_store`` (+104 ps) is on that kind of
-path, from ``s_ch_tuser[6]`` to ``cs_ws_clr_en``. Its worst path from register
-to register runs from the beat counter of the drain into the column unit of
-the covariance unit (``u_irc.irc_issue_q[2]`` to
-``u_irc.u_wcol.g_row[1].g_elem[1].wcol_rr_s1[30]``, +155 ps). The hold slack
-of the channel store at BC is 4.8 ps. Its worst hold path runs between two
-registers of the column unit, and the repair after clock tree synthesis needs
-the hook of ``syn/hold_repair.tcl`` for 3,564 of its endpoints.
+the worst setup slack at WC of ``slv_chan_store`` (+81 ps) is on that kind of
+path, from ``s_ch_tuser[12]`` to ``cs_ws_clr_en``. Its worst path from
+register to register runs from the beat counter of the drain into the column
+unit of the covariance unit (``u_irc.irc_issue_q[1]`` to
+``u_irc.u_wcol.g_row[3].g_elem[2].wcol_rr_s1[29]``, +206 ps).
 
-At commit ``aed6705``, before the review findings of the commit hold, the
-layout of the channel store missed hold at BC by 4.3 ps, from the write data
-register ``cs_wr_data_s1[61]`` to the data pin ``wd_in[61]`` of the macro
-``g_macro[7].u_ram.g_macro.u_macro``, so ``make pnr`` failed on it. The repair
-after global routing left no endpoint under 1.4 ps of hold slack, and the
-parasitics of the detailed routes took more than that from this one. The macro
+The channel store repairs hold with a margin of 10 ps, the only unit that
+does. Detailed routing takes about 6 ps of hold slack after the last repair,
+and without the margin a path between two registers of the column unit
+missed hold at BC by 5.7 ps. With it the hold slack at BC is 4.6 ps, on the
+path from the write data register ``cs_wr_data_s1[14]`` to the data pin
+``wd_in[14]`` of the macro ``g_macro[15].u_ram.g_macro.u_macro``. The macro
 asks for 50 ps of hold time on top of the clock uncertainty, so its data pins
-need the longest delay for hold in the unit. On a copy of the tree with a hold
-margin of 10 ps in the repair (``HOLD_SLACK_MARGIN`` and ``-hold_margin`` of
-the hook) the same RTL passed with 8.8 ps of hold slack at BC and 737 more
-cells. The margin is not in ``syn/config.mk``, because every other unit was
-laid out without it. The channel store passes at commit ``9712677`` with a
-margin of 4.8 ps, which is about what detailed routing took from the failing
-endpoint, so a later change to the unit can fail in the same way.
+need the longest delay for hold in the unit. The repair after clock tree
+synthesis needs the hook of ``syn/hold_repair.tcl`` for 4,188 of its
+endpoints.
 
 The whitening store ``slv_irc_store`` holds a 266-bit entry per PRB in two
 banks, each split by PRB into two halves of 256 entries and each entry into
 two macro columns, which gives eight ``fakeram7_256x256`` macros. The upper
 column holds only the top 10 bits of an entry. The valid bits of both banks
 (546) are flops. The store has little logic, and its worst setup slack at WC
-is +1,168 ps, from the read address to the valid bit of the read
-(``ws_rd_prb[4]`` to ``ws_rd_valid``). The write and clear of the valid bits,
-the latest path of its synthesis estimate, also starts at an input and has at
-least that slack.
+is +846 ps, on the write of the valid bits, the latest path of its synthesis
+estimate (``ws_wr_prb[7]`` to ``ws_valid_q[0][14]``).
 
 Passing a layout
 ~~~~~~~~~~~~~~~~
 
 A unit passes when every signal net is routed, the router reports no DRC
 violation, and the worst setup and hold slack are not negative at WC or at
-BC. ``syn/check_layout.py`` reads these figures from the reports of the flow
-and prints one line for each unit. A missing report or figure fails the
+BC. Recovery and removal at every asynchronous set or clear pin count
+among these checks, and a unit with such pins must show a recovery and a
+removal path at both corners, so that an exception that hid them would fail
+the unit. ``syn/check_layout.py`` reads these figures from the reports of the
+flow and prints one line for each unit. A missing report or figure fails the
 unit. The routed netlist must also be proved equal to the RTL, and only a
 completed proof passes. The proof matches registers by their function rather
 than by name and lets the RTL start in any state that serves, so it covers
@@ -868,76 +890,16 @@ Layout results
 
 Cells and area are those of the routed layout, with the hold buffers and tap
 cells and without the fill. Utilization is that area over the core area.
-Slacks are in ps. ``slv_dispatch`` was measured by one call of
-``make pnr NUM_CORES=2`` with ``PNR_UNITS`` set to the fourteen units of the
-list at that time, on the RTL of commit ``76fe9fe``, as
-``tools/logs/pnr.txt`` gives for each unit. ``slv_host`` and
-``slv_output``, which changed since with the count of dropped records and the
-reset of TKEEP and TLAST, were laid out again by
-``make pnr PNR_UNITS="slv_host slv_output" NUM_CORES=2`` at commit
-``0709ed2``, whose RTL is that of ``7dcd772``.
-
-The K-best, soft-output, lane quality and statistics units were laid out
-again at commit ``7dcd772``, after the counter-hypotheses, the count of
-dropped records, the third candidate lane and the divider's registered trial
-difference, by three calls of ``make pnr NUM_CORES=2`` that together cover
-those eleven units and ``slv_soft_llr``. ``slv_kbest_alt``,
-``slv_kbest_rank`` and ``slv_stats_div`` were laid out for the first time.
-``slv_kbest_root``, ``slv_kbest_compl``, ``slv_soft_gain`` and
-``slv_stats_page``, whose RTL did not change, gave the same figures as at
-commit ``9ff0c67`` and ``742124c`` but for the run time.
-
-``slv_qr_front`` and ``slv_qr_out`` were measured by two calls of
-``make pnr NUM_CORES=4`` on the RTL of commit ``d78e4a2`` with the real-valued
-engine not yet committed. Writing the followers as loops left their RTL
-unchanged. ``slv_qr_out`` was in both calls and stopped at pin placement in
-the first, before its utilization was set. The engine's later commits (``88a075c``,
-``a3e9cae`` and ``923338d``) touch ``slv_qr_out`` and ``slv_qr_front``, which were
-laid out again by ``make pnr PNR_UNITS="slv_qr_out slv_qr_front slv_qr_lead"
-NUM_CORES=2`` on the RTL of commit ``7dcd772``, with the same figures but for
-the run time (136 and 330 s on two cores). ``slv_qr_lead`` was laid out again
-after it took its first pair cycle and pair index from its own registers, by
-``make pnr PNR_UNITS="slv_qr_lead slv_qr_col" NUM_CORES=2`` at commit
-``f6e2f96``. The column of the main array was measured by
-``make pnr PNR_UNITS=slv_qr_col NUM_CORES=2`` at commit ``10a08ae``, with the
-same figures as at commit ``edbe906``, where an instance per column held it,
-and ``slv_qr_conv_row`` by
-``make pnr PNR_UNITS=slv_qr_conv_row NUM_CORES=2`` at commit ``d94fc9a``, once
-its utilization, the path report of a unit without registers and the clock
-of its equivalence job were set. The hold buffers of the QR engine's units
-are the ``hold`` instances left in the routed netlist.
-
-The column of the tail array, the default of ``slv_qr_col`` at commit
-``5a5fb81``, was laid out in the first of these calls. It has 19,829 cells
-after synthesis and 22,314 after routing, with 11 hold buffers and 2,243 um²
-at 50 %. It closes with +90 ps of setup and +51 ps of hold slack at WC and
-+991 and +15 ps at BC, with every one of its 24,220 nets routed, no DRC
-violation and an equivalent netlist, in 134 s. Its worst setup paths at WC
-are +154 ps from register to register and +90 ps from the shift selects.
-
-The row of ``slv_ingest`` was measured by one call of
-``make pnr NUM_CORES=2`` with
-``PNR_UNITS="slv_irc slv_irc_store slv_ingest slv_chan_store"`` at commit
-``baf4d0d``, which adds the interference rejection. The call took 11 min 8 s
-and at most 2.1 GB of memory. With the whitening the ingest has 3.8 times the
-cells for layout of its former row, and the channel store, which now
-contains the covariance unit, had 3.9 times.
-
-The row of ``slv_irc_store`` was measured by
-``make pnr PNR_UNITS="slv_irc slv_irc_store" NUM_CORES=3`` at commit
-``aed6705``, after the drain of a dropped PRB, the wider scale window, the
-shared arithmetic, the bank roles and the retag clear, in 3 min 5 s and at
-most 1.5 GB of memory for both units. The rows of ``slv_chan_store`` and
-``slv_timing`` were measured by
-``make pnr PNR_UNITS="slv_chan_store slv_timing" NUM_CORES=3`` at commit
-``9712677``, whose RTL is that of ``f38bf01``, in 3 min 24 s and at most
-1.9 GB, and the row of ``slv_irc`` by ``make pnr PNR_UNITS=slv_irc
-NUM_CORES=3`` at the same commit, in 1 min 49 s and 1.5 GB. Every unit
-passes. The rows of earlier runs are kept in ``tools/logs/pnr.txt``. At
-commit ``aed6705`` the covariance unit had 57,307 cells after routing and
-+386 ps of setup slack at WC. At commit ``baf4d0d`` it had 57,939 cells and
-+329 ps, the whitening store 12,388 cells and +1,164 ps, and the channel
-store 102,089 cells and +104 ps.
+Slacks are in ps. Every unit was laid out by ``make pnr NUM_CORES=3``, in
+calls that each took a part of ``PNR_UNITS`` and wrote to the same
+``PNR_DIR``, and the table gives the commit of each layout. ``slv_host`` and
+``slv_ingest`` were laid out at commit ``acff64a``, which holds the order
+check of the host tables, together with ``slv_chan_store``,
+``slv_dispatch`` and ``slv_stats_acc``, whose first layouts failed at commit
+``17eef53``. The RTL of the other units is the same at both commits, and the
+later hold repair differs for them only in a buffer limit that none of them
+reaches. The calls took 17 min 22 s, 16 min 3 s, 6 min and 3 min on three
+cores each, two at a time, with at most 2.0 GB of memory each.
 
 .. list-table:: Size after routing
    :header-rows: 1
@@ -949,149 +911,149 @@ store 102,089 cells and +104 ps.
      - Area (um²)
      - Utilization
    * - ``slv_dispatch``
-     - 6,456
-     - 13,354
-     - 3,834
-     - 1,462
-     - 70 %
+     - 3,948
+     - 12,273
+     - 6,964
+     - 1,202
+     - 100 %
    * - ``slv_timing``
      - 3,996
-     - 7,650
-     - 2,749
-     - 941
-     - 63 %
+     - 8,168
+     - 3,244
+     - 998
+     - 67 %
    * - ``slv_host``
-     - 22,723
-     - 38,913
-     - 10,673
-     - 4,924
-     - 61 %
+     - 25,495
+     - 47,110
+     - 15,618
+     - 5,727
+     - 65 %
    * - ``slv_chan_store``
      - 60,375
-     - 105,019
-     - 25,893
-     - 55,723
+     - 110,501
+     - 28,012
+     - 55,863
      - 48 %
    * - ``slv_ingest``
      - 24,762
-     - 36,612
-     - 6,032
-     - 4,352
-     - 57 %
+     - 42,551
+     - 12,126
+     - 4,953
+     - 65 %
    * - ``slv_output``
-     - 40,129
-     - 69,165
-     - 22,133
-     - 8,400
-     - 61 %
+     - 40,105
+     - 85,723
+     - 38,769
+     - 10,013
+     - 73 %
    * - ``slv_kbest_root``
-     - 26,467
-     - 39,355
-     - 7,661
-     - 4,338
-     - 58 %
+     - 26,465
+     - 44,835
+     - 13,128
+     - 4,891
+     - 65 %
    * - ``slv_ped_sort``
      - 2,370
-     - 3,027
-     - 97
-     - 317
-     - 53 %
+     - 3,384
+     - 462
+     - 344
+     - 58 %
    * - ``slv_kbest_compl``
      - 5,303
-     - 8,024
-     - 764
-     - 914
-     - 58 %
+     - 11,011
+     - 3,734
+     - 1,152
+     - 74 %
    * - ``slv_kbest_alt``
-     - 20,411
-     - 36,088
-     - 11,514
-     - 4,275
-     - 62 %
+     - 20,420
+     - 42,041
+     - 17,465
+     - 4,870
+     - 71 %
    * - ``slv_kbest_rank``
      - 4,218
-     - 7,418
-     - 1,569
-     - 807
-     - 64 %
+     - 10,179
+     - 4,333
+     - 1,022
+     - 81 %
    * - ``slv_soft_gain``
      - 1,306
-     - 1,602
-     - 77
-     - 180
-     - 51 %
+     - 1,684
+     - 151
+     - 186
+     - 53 %
    * - ``slv_lane_quality``
-     - 35,472
-     - 60,106
-     - 19,110
-     - 7,091
-     - 64 %
+     - 35,506
+     - 69,332
+     - 28,268
+     - 7,885
+     - 71 %
    * - ``slv_stats_acc``
-     - 11,646
-     - 25,780
-     - 9,890
-     - 3,527
-     - 66 %
+     - 12,025
+     - 36,321
+     - 19,714
+     - 4,752
+     - 87 %
    * - ``slv_stats_form``
-     - 5,545
-     - 8,476
-     - 926
-     - 846
-     - 60 %
+     - 5,525
+     - 9,253
+     - 1,695
+     - 913
+     - 65 %
    * - ``slv_stats_div``
      - 1,869
-     - 2,575
-     - 337
-     - 259
-     - 56 %
+     - 3,031
+     - 795
+     - 294
+     - 64 %
    * - ``slv_stats_page``
      - 30,969
-     - 57,802
-     - 22,664
-     - 6,970
-     - 64 %
+     - 63,026
+     - 27,733
+     - 7,380
+     - 67 %
    * - ``slv_qr_lead``
      - 54,471
-     - 59,151
-     - 852
-     - 5,864
-     - 49 %
+     - 61,458
+     - 2,298
+     - 6,052
+     - 50 %
    * - ``slv_qr_col``
      - 75,261
-     - 91,353
-     - 690
-     - 8,888
-     - 54 %
+     - 95,743
+     - 3,877
+     - 9,397
+     - 57 %
    * - ``slv_qr_front``
      - 63,529
-     - 82,467
-     - 6,745
-     - 8,658
-     - 54 %
+     - 87,758
+     - 12,990
+     - 9,227
+     - 58 %
    * - ``slv_qr_out``
      - 20,351
-     - 32,281
-     - 2,587
-     - 3,239
-     - 38 %
+     - 40,921
+     - 11,175
+     - 3,981
+     - 47 %
    * - ``slv_qr_conv_row``
      - 7,352
-     - 12,363
+     - 12,413
      - 0
-     - 1,072
+     - 1,074
      - 43 %
    * - ``slv_irc``
      - 44,712
-     - 56,881
-     - 6,592
-     - 6,638
-     - 53 %
+     - 61,639
+     - 11,019
+     - 7,059
+     - 56 %
    * - ``slv_irc_store``
      - 3,407
-     - 13,183
-     - 874
-     - 23,236
-     - 46 %
+     - 17,172
+     - 4,815
+     - 23,581
+     - 47 %
 
 .. list-table:: Worst slack, routing and equivalence
    :header-rows: 1
@@ -1105,251 +1067,425 @@ store 102,089 cells and +104 ps.
      - DRC
      - Equivalence
      - Run time (s)
+     - Commit
      - Target
    * - ``slv_dispatch``
-     - +307
-     - +40
-     - +684
-     - +8
-     - 14,166
-     - 0
-     - equivalent
-     - 161
-     - ``make pnr``
-   * - ``slv_timing``
-     - +619
-     - +53
-     - +836
-     - +7
-     - 7,375
-     - 0
-     - equivalent
-     - 33
-     - ``make pnr``
-   * - ``slv_host``
-     - +552
-     - +33
-     - +825
-     - +3
-     - 38,254
-     - 0
-     - equivalent
-     - 154
-     - ``make pnr``
-   * - ``slv_chan_store``
-     - +104
-     - +66
-     - +591
-     - +5
-     - 106,493
-     - 0
-     - equivalent
-     - 170
-     - ``make pnr``
-   * - ``slv_ingest``
-     - +297
-     - +23
-     - +715
-     - +6
-     - 42,202
-     - 0
-     - equivalent
-     - 116
-     - ``make pnr``
-   * - ``slv_output``
-     - +881
-     - +28
-     - +961
-     - +5
-     - 68,662
-     - 0
-     - equivalent
-     - 202
-     - ``make pnr``
-   * - ``slv_kbest_root``
-     - +440
-     - +31
-     - +786
-     - +7
-     - 41,653
-     - 0
-     - equivalent
-     - 128
-     - ``make pnr``
-   * - ``slv_ped_sort``
-     - +326
-     - +52
-     - +1,120
-     - +9
-     - 2,958
-     - 0
-     - equivalent
-     - 66
-     - ``make pnr``
-   * - ``slv_kbest_compl``
-     - +442
-     - +21
-     - +1,165
-     - +5
-     - 9,723
-     - 0
-     - equivalent
-     - 81
-     - ``make pnr``
-   * - ``slv_kbest_alt``
-     - +496
-     - +37
-     - +836
-     - +5
-     - 37,255
-     - 0
-     - equivalent
-     - 154
-     - ``make pnr``
-   * - ``slv_kbest_rank``
-     - +916
-     - +36
-     - +1,610
-     - +7
-     - 8,195
-     - 0
-     - equivalent
-     - 57
-     - ``make pnr``
-   * - ``slv_soft_gain``
-     - +309
-     - +58
-     - +1,103
-     - +11
-     - 1,759
-     - 0
-     - equivalent
-     - 68
-     - ``make pnr``
-   * - ``slv_lane_quality``
-     - +305
-     - +32
-     - +1,322
-     - +6
-     - 63,336
-     - 0
-     - equivalent
-     - 128
-     - ``make pnr``
-   * - ``slv_stats_acc``
-     - +427
-     - +33
-     - +1,482
-     - +6
-     - 27,393
-     - 0
-     - equivalent
-     - 93
-     - ``make pnr``
-   * - ``slv_stats_form``
-     - +341
-     - +48
-     - +828
-     - +8
-     - 9,728
-     - 0
-     - equivalent
-     - 78
-     - ``make pnr``
-   * - ``slv_stats_div``
-     - +246
-     - +49
-     - +1,485
-     - +8
-     - 2,584
+     - +235
+     - -46
+     - +652
+     - -50
+     - 13,195
      - 0
      - equivalent
      - 49
-     - ``make pnr``
-   * - ``slv_stats_page``
-     - +280
-     - +74
-     - +671
+     - ``acff64a``
+     - ``make pnr``, misses hold at WC and BC
+   * - ``slv_timing``
+     - +635
+     - +69
+     - +842
      - +7
-     - 56,311
+     - 7,893
      - 0
      - equivalent
-     - 130
+     - 40
+     - ``17eef53``
      - ``make pnr``
-   * - ``slv_qr_lead``
-     - +159
-     - +29
-     - +676
-     - +8
-     - 65,948
+   * - ``slv_host``
+     - +165
+     - +66
+     - +640
+     - +2
+     - 46,421
      - 0
      - equivalent
-     - 284
+     - 85
+     - ``acff64a``
      - ``make pnr``
-   * - ``slv_qr_col``
-     - +52
-     - +36
-     - +979
-     - +13
-     - 95,120
+   * - ``slv_chan_store``
+     - +81
+     - +51
+     - +589
+     - +5
+     - 106,941
      - 0
      - equivalent
-     - 492
+     - 222
+     - ``acff64a``
      - ``make pnr``
-   * - ``slv_qr_front``
-     - +205
-     - +40
-     - +1,073
+   * - ``slv_ingest``
+     - +126
+     - +68
+     - +602
+     - +4
+     - 48,141
+     - 0
+     - equivalent
+     - 101
+     - ``acff64a``
+     - ``make pnr``
+   * - ``slv_output``
+     - +372
+     - +27
+     - +787
+     - +5
+     - 85,220
+     - 0
+     - equivalent
+     - 135
+     - ``17eef53``
+     - ``make pnr``
+   * - ``slv_kbest_root``
+     - +136
+     - +65
+     - +723
+     - +5
+     - 47,129
+     - 0
+     - equivalent
+     - 103
+     - ``17eef53``
+     - ``make pnr``
+   * - ``slv_ped_sort``
+     - +143
+     - +58
+     - +1,039
+     - +7
+     - 3,315
+     - 0
+     - equivalent
+     - 37
+     - ``17eef53``
+     - ``make pnr``
+   * - ``slv_kbest_compl``
+     - +299
+     - +66
+     - +1,100
+     - +5
+     - 12,710
+     - 0
+     - equivalent
+     - 45
+     - ``17eef53``
+     - ``make pnr``
+   * - ``slv_kbest_alt``
+     - +305
+     - +68
+     - +836
      - +6
-     - 91,043
+     - 43,208
      - 0
      - equivalent
-     - 534
+     - 62
+     - ``17eef53``
      - ``make pnr``
-   * - ``slv_qr_out``
-     - +274
-     - +44
-     - +1,085
-     - +8
-     - 39,170
+   * - ``slv_kbest_rank``
+     - +913
+     - +68
+     - +1,512
+     - +6
+     - 10,956
      - 0
      - equivalent
-     - 223
+     - 42
+     - ``17eef53``
      - ``make pnr``
-   * - ``slv_qr_conv_row``
-     - -966
-     - +418
-     - +61
-     - +320
-     - 16,256
-     - 0
-     - equivalent
-     - 90
-     - ``make pnr``, misses setup at WC
-   * - ``slv_irc``
-     - +332
-     - +35
-     - +702
+   * - ``slv_soft_gain``
+     - +249
+     - +57
+     - +1,073
      - +7
-     - 61,542
+     - 1,841
      - 0
      - equivalent
-     - 108
+     - 33
+     - ``17eef53``
      - ``make pnr``
-   * - ``slv_irc_store``
-     - +1,168
-     - +45
-     - +1,473
-     - +8
-     - 7,961
+   * - ``slv_lane_quality``
+     - +266
+     - +61
+     - +1,270
+     - +4
+     - 72,568
+     - 0
+     - equivalent
+     - 100
+     - ``17eef53``
+     - ``make pnr``
+   * - ``slv_stats_acc``
+     - +166
+     - +30
+     - +1,258
+     - -0.6
+     - 37,664
+     - 0
+     - equivalent
+     - 76
+     - ``acff64a``
+     - ``make pnr``, misses hold at BC
+   * - ``slv_stats_form``
+     - +346
+     - +70
+     - +780
+     - +7
+     - 10,504
      - 0
      - equivalent
      - 39
+     - ``17eef53``
+     - ``make pnr``
+   * - ``slv_stats_div``
+     - +253
+     - +59
+     - +1,489
+     - +8
+     - 3,040
+     - 0
+     - equivalent
+     - 32
+     - ``17eef53``
+     - ``make pnr``
+   * - ``slv_stats_page``
+     - +242
+     - +69
+     - +656
+     - +6
+     - 61,535
+     - 0
+     - equivalent
+     - 69
+     - ``17eef53``
+     - ``make pnr``
+   * - ``slv_qr_lead``
+     - +131
+     - +73
+     - +633
+     - +6
+     - 68,257
+     - 0
+     - equivalent
+     - 164
+     - ``17eef53``
+     - ``make pnr``
+   * - ``slv_qr_col``
+     - +45
+     - +98
+     - +961
+     - +14
+     - 99,434
+     - 0
+     - equivalent
+     - 257
+     - ``17eef53``
+     - ``make pnr``
+   * - ``slv_qr_front``
+     - +77
+     - +67
+     - +1,012
+     - +0.8
+     - 96,334
+     - 0
+     - equivalent
+     - 197
+     - ``17eef53``
+     - ``make pnr``
+   * - ``slv_qr_out``
+     - +87
+     - +75
+     - +999
+     - +8
+     - 47,823
+     - 0
+     - equivalent
+     - 85
+     - ``17eef53``
+     - ``make pnr``
+   * - ``slv_qr_conv_row``
+     - -1,002
+     - +148
+     - +39
+     - +46
+     - 16,306
+     - 0
+     - equivalent
+     - 45
+     - ``17eef53``
+     - ``make pnr``, misses setup at WC
+   * - ``slv_irc``
+     - +104
+     - +69
+     - +594
+     - +6
+     - 66,300
+     - 0
+     - equivalent
+     - 163
+     - ``17eef53``
+     - ``make pnr``
+   * - ``slv_irc_store``
+     - +846
+     - +75
+     - +1,379
+     - +5
+     - 11,950
+     - 0
+     - equivalent
+     - 53
+     - ``17eef53``
      - ``make pnr``
 
 The run time is that of the whole target for one unit, with synthesis, the
-layout and the equivalence check. ``tools/logs/pnr.txt`` has the step times
-and the lines of ``syn/check_layout.py``.
+layout and the equivalence check. Twenty-one units pass. ``slv_dispatch``
+misses hold by 49.8 ps at BC and 46.2 ps at WC, ``slv_stats_acc`` misses
+hold at BC by 0.6 ps, and ``slv_qr_conv_row`` misses setup at WC by
+1,002 ps, so ``make pnr`` fails. Every unit is routed without a DRC violation
+and is equivalent to its RTL.
+
+``slv_dispatch`` passes the 512 bits of the received vectors from
+``ing_tile_y`` to ``dsp_lane_y`` without a register, and registers the 512
+bits of the channel from ``cs_h``. Each such bit needs 50 ps or more of
+buffers at BC, and the hold buffers fill the core that 45 % of the
+synthesized area gives (utilization 100 %). The repair then finds no room,
+and 109 endpoints keep their violations, the worst on ``dsp_lane_y``. The
+worst hold path of ``slv_stats_acc`` returns from ``ac_u2_base_q[131]`` to
+its own data pin. It meets hold after the repair after global routing and
+loses 0.6 ps in detailed routing.
+
+.. list-table:: Worst recovery and removal slack at the asynchronous pins (ps)
+   :header-rows: 1
+
+   * - Unit
+     - WC recovery
+     - WC removal
+     - BC recovery
+     - BC removal
+   * - ``slv_dispatch``
+     - +1,521
+     - +112
+     - +1,703
+     - +33
+   * - ``slv_timing``
+     - +1,402
+     - +89
+     - +1,640
+     - +25
+   * - ``slv_host``
+     - +1,326
+     - +145
+     - +1,602
+     - +43
+   * - ``slv_chan_store``
+     - +1,191
+     - +266
+     - +1,540
+     - +101
+   * - ``slv_ingest``
+     - +1,271
+     - +125
+     - +1,575
+     - +38
+   * - ``slv_output``
+     - +1,067
+     - +130
+     - +1,473
+     - +47
+   * - ``slv_kbest_root``
+     - +1,640
+     - +143
+     - +1,760
+     - +49
+   * - ``slv_ped_sort``
+     - +1,728
+     - +68
+     - +1,795
+     - +21
+   * - ``slv_kbest_compl``
+     - +1,690
+     - +106
+     - +1,779
+     - +31
+   * - ``slv_kbest_alt``
+     - +1,665
+     - +113
+     - +1,772
+     - +25
+   * - ``slv_kbest_rank``
+     - +1,725
+     - +70
+     - +1,796
+     - +13
+   * - ``slv_soft_gain``
+     - none
+     - none
+     - none
+     - none
+   * - ``slv_lane_quality``
+     - +1,398
+     - +107
+     - +1,632
+     - +27
+   * - ``slv_stats_acc``
+     - +1,523
+     - +100
+     - +1,699
+     - +33
+   * - ``slv_stats_form``
+     - +1,692
+     - +91
+     - +1,779
+     - +27
+   * - ``slv_stats_div``
+     - +1,747
+     - +59
+     - +1,800
+     - +15
+   * - ``slv_stats_page``
+     - +1,335
+     - +161
+     - +1,612
+     - +54
+   * - ``slv_qr_lead``
+     - +1,527
+     - +172
+     - +1,708
+     - +59
+   * - ``slv_qr_col``
+     - none
+     - none
+     - none
+     - none
+   * - ``slv_qr_front``
+     - +1,395
+     - +146
+     - +1,638
+     - +47
+   * - ``slv_qr_out``
+     - +1,487
+     - +128
+     - +1,677
+     - +39
+   * - ``slv_qr_conv_row``
+     - none
+     - none
+     - none
+     - none
+   * - ``slv_irc``
+     - +1,209
+     - +193
+     - +1,542
+     - +69
+   * - ``slv_irc_store``
+     - +1,114
+     - +192
+     - +1,494
+     - +85
+
+The figures come from ``6_layout_check.rpt`` of each unit. ``slv_soft_gain``,
+``slv_qr_col`` and ``slv_qr_conv_row`` have no register with an asynchronous
+clear. The worst removal path of ``slv_timing`` at BC (+24.8 ps) runs from
+``rst_n`` through the hold buffers that the repair put at the port and the
+unit's reset tree to the set pin of ``tm_sym_next_q[2]``. It is also the
+worst path of the minimum-delay report in ``6_finish.rpt``.
 
 .. list-table:: Whole layouts past the limit
    :header-rows: 1
@@ -1391,28 +1527,36 @@ and the lines of ``syn/check_layout.py``.
      - 297
      - ``make pnr``
 
-``slv_soft_llr`` was laid out with the lane and statistics units at commit
-``7dcd772``, and ``slv_kbest_level`` by
-``make pnr PNR_UNITS=slv_kbest_level NUM_CORES=2`` at the same commit. The
-level grew from 59,161 to 70,910 cells with the ranked paths and the third
-candidate lane. Its worst setup slack at WC (+185 ps) is on a path from its
-input ``lv_in_b`` into PE-II, which is timed with the port delay of 0.30 of
-the period, and its paths from register to register close with 573 ps. ``slv_soft_llr`` closes with 368 ps, so the
-level's head slot read and the gain product of the LLRs keep a margin after
-layout. The hold slack of the level at BC is only 1 ps.
+``slv_soft_llr`` and ``slv_kbest_level`` were laid out at commit ``7dcd772``,
+with minimum port delays of 136 ps and ``rst_n`` untimed, by ``make pnr
+NUM_CORES=2`` with each of them in ``PNR_UNITS``, and have not been laid out
+since. The worst setup slack at WC of the level (+185 ps) is on a path from
+its input ``lv_in_b`` into PE-II, timed with the port delay of 0.30 of the
+period, and its paths from register to register close with 573 ps.
+``slv_soft_llr`` closes with 368 ps, so the level's head slot read and the
+gain product of the LLRs keep a margin after layout.
 
-Hold repair adds up to 3.3 hold buffers for every register
-(``slv_stats_acc``), and the cell count after routing is 1.1 to 2.5 times that
-of synthesis. ``slv_ped_sort`` needs 0.3 for every register. The reason for
-the buffers is the 50 ps clock uncertainty, which ``syn/constraints.sdc``
-applies to hold as well as to setup. At BC a register's clock-to-output delay
-alone is about 40 ps, so nearly every short path needs a buffer.
+The cell count after routing is 1.1 to 5.0 times that of synthesis, and most
+of the difference is hold buffers. Nearly every short path needs one,
+because ``syn/constraints.sdc`` applies the 50 ps clock uncertainty to hold as
+well as to setup and a register's clock-to-output delay at BC is about 35 ps.
+The ports add more. An input reaches a register that sits at the end of the
+unit's clock tree (about 60 to 170 ps at BC) only 32 ps after the clock edge,
+and a path from an input to an output must take 53 ps at BC to meet the
+minimum delays of both ports. Units with wide inputs into registers or
+macros take the most (``slv_irc_store`` 8.8 and ``slv_dispatch`` 6.0 hold
+buffers for every register), and ``slv_soft_gain`` the fewest (1.1). A
+buffer is about twice as slow at WC as at BC, so the hold buffers at the
+ports also take setup slack from paths that start at an input. The worst
+setup slack at WC of ``slv_irc``, from ``irc_in_user[12]`` to ``ws_clr_en``,
+is +104 ps.
 
 Not run
 -------
 
 The lane and the statistics unit have not been laid out whole, nor has
-``slv_top``. The synthesis figures of the other units are
+``slv_top``. ``make synth`` of ``slv_top`` has not been run with the present
+constraints, whose changes act only in the layout (see Constraints). The synthesis figures of the other units are
 estimates of synthesis alone.
 
 The real-valued QR engine has not been laid out whole, so the paths that no
