@@ -1863,7 +1863,7 @@ Known limitations
   -928 ps before repair. The engine has not been placed and routed whole.
   The leader unit, a follower column of the main array, the front end and
   the output unit pass in their layouts. The conversion of one row
-  (``slv_qr_conv_row``) misses setup at WC by 966 ps from input to output,
+  (``slv_qr_conv_row``) misses setup at WC by 1,002 ps from input to output,
   because it runs in one cycle from the follower registers to those of the
 - The bit-exact lane model gives a BER ratio of 1.29 at 64-QAM and 22 dB
   on the ten-times sample of the detection order study, against the 1.25 of
