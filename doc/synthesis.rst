@@ -341,7 +341,8 @@ drain slot, it had 46,463 cells and +81 ps, with its latest path in a complex
 update of the factorization (``chol_cu_ar_s1`` to ``chol_cu_ri_s2``). A change
 that does not touch these paths thus moves the estimate by 80 ps, so the
 margin of the unit is better read from the speed build (1,445 ps) and from
-its layout, which closes with 332 ps. Built for speed, the latest path runs
+its layout, whose paths from register to register close with 278 ps at WC
+(``make pnr``). Built for speed, the latest path runs
 from the beat counter of the drain (``irc_issue_q``) into the first product
 stage of the column unit. At commit ``baf4d0d`` the unit had 45,646 cells and
 +105 ps, and with the wider window and the packet's noise variance 45,951
@@ -352,8 +353,8 @@ which are most of its area. Its bank roles and the retag now arrive at its
 ports, so the latest path runs from the write PRB, which arrives at 0.30 of
 the period, through the decode of the write, the clear and the retag into
 the valid bits of a bank. Its slack by the estimate fell from 627 to 103 ps,
-and 245 ps are missing before repair. The layout closes this path with more
-than a nanosecond to spare (see Covariance unit and whitening store).
+and 245 ps are missing before repair. The layout closes this path with
+846 ps to spare (see Covariance unit and whitening store).
 
 The channel store ``slv_chan_store`` contains the covariance unit, and its
 latest path is a complex update of the factorization in that unit, with 6 ps
