@@ -37,9 +37,16 @@ ifneq ($(filter $(DESIGN_NAME),slv_qr_out slv_qr_conv_row),)
 export CORE_UTILIZATION = 28
 endif
 
-# a hold margin for slv_chan_store: detailed routing takes about 6 ps from
-# the register pairs of its column unit after the last hold repair
-ifeq ($(DESIGN_NAME),slv_chan_store)
+# room for the hold buffers of slv_dispatch: its 512-bit vector path from
+# input to output and its 512-bit channel input into registers need more
+# buffers than the unit has cells, which fill a core at 45 %
+ifeq ($(DESIGN_NAME),slv_dispatch)
+export CORE_UTILIZATION = 25
+endif
+
+# a hold margin for slv_chan_store and slv_stats_acc: detailed routing takes
+# up to 6 ps from register pairs after the last hold repair
+ifneq ($(filter $(DESIGN_NAME),slv_chan_store slv_stats_acc),)
 export HOLD_SLACK_MARGIN = 10
 endif
 
