@@ -327,7 +327,10 @@ with a random page that it returns for ``host_st_rd_word``. The first test goes
 through the cocotbext-apb master. The checker ``slv_host_chk`` is bound in
 every run. It checks the APB handshake, PREADY, that ``irq`` matches the status
 and mask, that ALLOC_COUNT never exceeds 16, that every valid active entry
-passes the field checks and that every invalid one is zero. For the new logic
+passes the field checks and that every invalid one is zero. It also checks
+that valid active entries are in PRB order without overlap, and that a commit
+leaves inactive every entry whose start PRB is below the end of an earlier
+pending entry. For the new logic
 it checks that the registered decode equals the decode of PADDR in every access
 cycle and is one-hot, that ``host_st_ack`` comes only with an error-free write,
 that the log never holds more than 16 records, that its level equals the
@@ -371,6 +374,13 @@ holds at ``0xFFFFFFFF`` when the sum would pass it.
    * - ``host_validation_rules``
      - each validation rule alone and at its limits, ordering against invalid
        entries, sixteen random entries at one commit
+     - pass
+   * - ``host_order_running_maximum``
+     - seven tables in which an entry is in order with the entry before it but
+       starts below the end of an earlier one: behind an entry refused for its
+       PRB count, its end past PRB 272 or above 511, or its layers, and entries
+       back in order at the largest earlier end; INVALID_DESC, ACT_COUNT and
+       every active word against values written into the test
      - pass
    * - ``host_random_soak``
      - 4,000 cycles of random accesses, events, captures and commits
