@@ -1524,9 +1524,8 @@ Not run
 -------
 
 The lane and the statistics unit have not been laid out whole, nor has
-``slv_top``. ``make synth`` of ``slv_top`` has not been run with the present
-constraints, whose changes act only in the layout (see Constraints). The synthesis figures of the other units are
-estimates of synthesis alone.
+``slv_top``. The synthesis figures of the other units are estimates of
+synthesis alone.
 
 The real-valued QR engine has not been laid out whole, so the paths that no
 passing sub-unit holds whole, the hand-over from the main array to the tail
