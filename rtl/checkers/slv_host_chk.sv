@@ -196,6 +196,8 @@ module slv_host_chk (
       wire [SLV_LAYERS_W-1:0] layers = entry[SLV_AE_LAYERS_LSB+:SLV_LAYERS_W];
       wire [SLV_PRB_W:0] prb_end = entry[SLV_AE_START_PRB_LSB+:SLV_PRB_W] +
           entry[SLV_AE_PRB_COUNT_LSB+:SLV_PRB_W];
+      wire [SLV_PRB_W:0] pend_end = pend[SLV_AE_START_PRB_LSB+:SLV_PRB_W] +
+          pend[SLV_AE_PRB_COUNT_LSB+:SLV_PRB_W];
       wire [SLV_SYM_W:0] sym_end = entry[SLV_AE_START_SYM_LSB+:SLV_SYM_W] +
           entry[SLV_AE_SYM_COUNT_LSB+:SLV_SYM_W];
 
@@ -210,24 +212,18 @@ module slv_host_chk (
 
       // order against every earlier entry, the pending ones valid or not
       for (prev_idx = 0; prev_idx < entry_idx; prev_idx = prev_idx + 1) begin : g_prev
-        wire [SLV_AE_W-1:0] prev = host_act_table[prev_idx*SLV_AE_W+:SLV_AE_W];
-        wire [SLV_AE_W-1:0] prev_pend = host_pend_table[prev_idx*SLV_AE_W+:SLV_AE_W];
-        wire [SLV_PRB_W:0] prev_end = prev[SLV_AE_START_PRB_LSB+:SLV_PRB_W] +
-            prev[SLV_AE_PRB_COUNT_LSB+:SLV_PRB_W];
-        wire [SLV_PRB_W:0] prev_pend_end = prev_pend[SLV_AE_START_PRB_LSB+:SLV_PRB_W] +
-            prev_pend[SLV_AE_PRB_COUNT_LSB+:SLV_PRB_W];
-
         a_active_sorted :
         assert property (@(posedge clk) disable iff (!rst_n || !chk_armed_q)
-            entry[SLV_AE_VALID_LSB] && prev[SLV_AE_VALID_LSB] |-> start_prb >= prev_end);
+            entry[SLV_AE_VALID_LSB] && g_entry[prev_idx].entry[SLV_AE_VALID_LSB] |->
+            start_prb >= g_entry[prev_idx].prb_end);
 
         // the commit is registered here because verilator 5.052 mixes up the state of |=>
         // between instances of a loop whose range follows the outer loop
         reg below_earlier_q;
 
         always @(posedge clk) begin
-          below_earlier_q <= tm_commit && pend[SLV_AE_VALID_LSB] && prev_pend[SLV_AE_VALID_LSB] &&
-              pend_start_prb < prev_pend_end;
+          below_earlier_q <= tm_commit && pend[SLV_AE_VALID_LSB] &&
+              g_entry[prev_idx].pend[SLV_AE_VALID_LSB] && pend_start_prb < g_entry[prev_idx].pend_end;
         end
 
         a_commit_refuses_below_earlier :
