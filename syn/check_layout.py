@@ -10,8 +10,10 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 CORNER_LINE = re.compile(r"corner (\S+) setup (-?[0-9.]+) hold (-?[0-9.]+)$")
 NETS_LINE = re.compile(r"nets ([0-9]+) unrouted ([0-9]+)$")
-ASYNC_LINE = re.compile(r"asynchronous pins ([0-9]+)$")
-RESET_LINE = re.compile(r"corner (\S+) recovery (-?[0-9.]+|none) removal (-?[0-9.]+|none)$")
+ASYNC_LINE = re.compile(r"asynchronous pins ([0-9]+) tied ([0-9]+) driven ([0-9]+)$")
+RESET_LINE = re.compile(
+    r"corner (\S+) recovery timed ([0-9]+) worst (-?[0-9.]+|none) removal timed ([0-9]+) worst (-?[0-9.]+|none)$"
+)
 
 
 class ReportError(Exception):
@@ -38,43 +40,56 @@ def metric(metrics, name, path):
     return metrics[name]
 
 
+def store(table, key, value, path, line):
+    if key in table:
+        raise ReportError(f"{path.name}: repeated line '{line}'")
+    table[key] = value
+
+
 def read_layout_check(path):
     slacks = {}
     resets = {}
-    nets = None
-    async_pins = None
+    counts = {}
     for line in path.read_text().splitlines():
         line = line.strip()
         if not line:
             continue
         corner = CORNER_LINE.match(line)
         reset = RESET_LINE.match(line)
-        count = NETS_LINE.match(line)
+        nets = NETS_LINE.match(line)
         pins = ASYNC_LINE.match(line)
-        if corner:
-            slacks[corner.group(1)] = (float(corner.group(2)), float(corner.group(3)))
-        elif reset:
-            resets[reset.group(1)] = (reset.group(2), reset.group(3))
-        elif count:
-            nets = (int(count.group(1)), int(count.group(2)))
+        if corner and corner.group(1) in CORNERS:
+            store(slacks, corner.group(1), (float(corner.group(2)), float(corner.group(3))), path, line)
+        elif reset and reset.group(1) in CORNERS:
+            checks = []
+            for timed, worst in ((reset.group(2), reset.group(3)), (reset.group(4), reset.group(5))):
+                if (int(timed) == 0) != (worst == "none"):
+                    raise ReportError(f"{path.name}: timed pins and worst slack disagree in '{line}'")
+                checks.append((int(timed), None if worst == "none" else float(worst)))
+            store(resets, reset.group(1), tuple(checks), path, line)
+        elif nets:
+            store(counts, "nets", (int(nets.group(1)), int(nets.group(2))), path, line)
         elif pins:
-            async_pins = int(pins.group(1))
+            total, tied, driven = (int(group) for group in pins.groups())
+            if tied + driven != total:
+                raise ReportError(f"{path.name}: tied and driven pins do not add up in '{line}'")
+            store(counts, "pins", driven, path, line)
         else:
             raise ReportError(f"{path.name}: unread line '{line}'")
     for corner in CORNERS:
         if corner not in slacks:
-            raise ReportError(f"{path.name} lacks corner {corner}")
-        if async_pins and corner not in resets:
+            raise ReportError(f"{path.name} lacks setup and hold at {corner}")
+        if corner not in resets:
             raise ReportError(f"{path.name} lacks recovery and removal at {corner}")
-    if nets is None:
+    if "nets" not in counts:
         raise ReportError(f"{path.name} lacks the net count")
-    if async_pins is None:
+    if "pins" not in counts:
         raise ReportError(f"{path.name} lacks the count of asynchronous pins")
-    return slacks, resets, nets
+    return slacks, resets, counts["nets"], counts["pins"]
 
 
 def format_slack(slack):
-    return slack if slack == "none" else f"{float(slack):+.1f}"
+    return "none" if slack is None else f"{slack:+.1f}"
 
 
 def check_unit(build, unit):
@@ -84,7 +99,7 @@ def check_unit(build, unit):
     reports = find_one(flow, "reports/asap7/*/base")
     logs = find_one(flow, "logs/asap7/*/base")
 
-    slacks, resets, (nets, unrouted) = read_layout_check(reports / "6_layout_check.rpt")
+    slacks, resets, (nets, unrouted), driven = read_layout_check(reports / "6_layout_check.rpt")
 
     find_one(reports, "5_route_drc.rpt")
     route_path = logs / "5_2_route.json"
@@ -109,22 +124,21 @@ def check_unit(build, unit):
             faults.append(f"setup at {corner}")
         if hold < 0:
             faults.append(f"hold at {corner}")
-    # an asynchronous pin without a recovery or removal path means that an exception hides it
-    for corner, checks in resets.items():
-        for name, slack in zip(("recovery", "removal"), checks):
-            if slack == "none":
-                faults.append(f"{name} untimed at {corner}")
-            elif float(slack) < 0:
+    # every asynchronous pin that no constant drives must have both checks, or an exception hides it
+    for corner in CORNERS:
+        for name, (timed, slack) in zip(("recovery", "removal"), resets[corner]):
+            if timed != driven:
+                faults.append(f"{name} timed at {timed} of {driven} pins at {corner}")
+            if slack is not None and slack < 0:
                 faults.append(f"{name} at {corner}")
 
     timing = ", ".join(
         f"{corner} setup {slacks[corner][0]:+.1f} hold {slacks[corner][1]:+.1f} ps" for corner in CORNERS
     )
-    if resets:
-        timing += ", " + ", ".join(
-            f"{corner} recovery {format_slack(resets[corner][0])} removal {format_slack(resets[corner][1])} ps"
-            for corner in CORNERS
-        )
+    timing += f", asynchronous pins {driven}, " + ", ".join(
+        f"{corner} recovery {format_slack(resets[corner][0][1])} removal {format_slack(resets[corner][1][1])} ps"
+        for corner in CORNERS
+    )
     line = (
         f"{unit}: cells {cells}, area {area:.0f} um2, utilization {100 * utilization:.0f}%, "
         f"{timing}, nets {nets}, unrouted {unrouted}, DRC {drc}"

@@ -23,22 +23,59 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $report "nets $nets unrouted $unrouted"
 
-# worst recovery and removal of each corner at the asynchronous set and clear pins
+# asynchronous pins: those not tied to a constant, and how many of them are timed
+# A pin counts as tied only by its own driver, a tie cell or a supply net, and
+# not by propagated constants, so that a case analysis that holds the reset
+# cannot make its pins look tied.
 set async_pins [all_registers -async_pins]
-puts $report "asynchronous pins [llength $async_pins]"
-if {[llength $async_pins] > 0} {
-  foreach corner $::env(CORNERS) {
-    set slacks {}
-    foreach delay {max min} {
-      set paths [find_timing_paths -to $async_pins -path_delay $delay -corner $corner -group_path_count 1]
-      if {[llength $paths] == 0} {
-        lappend slacks none
-      } else {
-        lappend slacks [format %.2f [get_property [lindex $paths 0] slack]]
+set driven_pins {}
+foreach pin $async_pins {
+  set tied 0
+  set net [get_nets -quiet -of_objects $pin]
+  if {$net ne ""} {
+    set db_net [sta::sta_to_db_net $net]
+    if {[$db_net getSigType] in {POWER GROUND}} {
+      set tied 1
+    }
+    foreach driver [get_pins -quiet -of_objects $net -filter "direction == output"] {
+      set port [$driver liberty_port]
+      if {$port ne "NULL" && [$port function] in {0 1}} {
+        set tied 1
       }
     }
-    puts $report [format "corner %s recovery %s removal %s" $corner {*}$slacks]
   }
+  if {!$tied} {
+    lappend driven_pins $pin
+  }
+}
+set driven [llength $driven_pins]
+puts $report [format "asynchronous pins %d tied %d driven %d" [llength $async_pins] \
+  [expr {[llength $async_pins] - $driven}] $driven]
+
+foreach corner $::env(CORNERS) {
+  set fields {}
+  foreach delay {max min} {
+    set timed 0
+    set worst none
+    if {$driven > 0} {
+      set paths [find_timing_paths -to $driven_pins -path_delay $delay -corner $corner \
+        -group_path_count $driven -endpoint_path_count 1]
+      set ends [dict create]
+      foreach path $paths {
+        dict set ends [get_full_name [get_property $path endpoint]] 1
+        set slack [get_property $path slack]
+        if {$worst eq "none" || $slack < $worst} {
+          set worst $slack
+        }
+      }
+      set timed [dict size $ends]
+      if {$worst ne "none"} {
+        set worst [format %.2f $worst]
+      }
+    }
+    lappend fields $timed $worst
+  }
+  puts $report [format "corner %s recovery timed %d worst %s removal timed %d worst %s" $corner {*}$fields]
 }
 close $report
 
