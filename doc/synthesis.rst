@@ -47,15 +47,30 @@ clock slew and 0.72 fF. The minimum output delay is minus the largest hold
 time of the same flops in that library, 34.6 ps rounded up to 35 ps, so that
 each output meets the hold requirement of the register that receives it.
 
+Each unit checks its own boundary, so a path from an input to an output must
+take at least 53 ps inside the unit at both corners (35 ps plus the 50 ps of
+uncertainty less the 32 ps of minimum input delay). A path that only passes
+through a unit needs no such delay in fact, because the output check of the
+unit that launches it already covers the register that receives it. The hold
+buffers on such paths, the 512 bits of the received vector in
+``slv_dispatch`` for example, are therefore conservative. No hold exception
+is set on them, so that every unit's boundary is checked without credit from
+its neighbour.
+
 In ``slv_top``, ``rst_n`` only clears the two stages of the reset
 synchronizer ``u_sync_reset``, whose release is retimed to ``clk``, and the
 path from ``rst_n`` to those stages is a false path. No unit holds the
-synchronizer, so the false path applies in ``slv_top`` alone. In a unit,
-``rst_n`` is the synchronized reset on the asynchronous clear of its control
-registers (``dsp_lane_start`` in the dispatcher, for example), and it is
-timed as an input with the port delays above. Every unit layout therefore
-checks recovery and removal at each clear pin, and ``6_layout_check.rpt`` of
-the layout gives the worst of each at both corners (see Passing a layout).
+synchronizer, so the false path applies in ``slv_top`` alone. It is matched
+by the register names of the stages (``u_sync_reset.sync_stage_q*``) and
+would match nothing, with no message, if those names changed. No run depends
+on it today, because ``slv_top`` is timed only by synthesis, which leaves
+``rst_n`` untimed.
+
+In a unit, ``rst_n`` is the synchronized reset on the asynchronous clear of
+its control registers (``dsp_lane_start`` in the dispatcher, for example),
+and it is timed as an input with the port delays above. Every unit layout
+therefore checks recovery and removal at each clear pin (see Passing a
+layout).
 
 Synthesis leaves reset nets without buffers and does not time ``rst_n``
 (Tools, section Synthesis). It does not time hold either, so the minimum delays
@@ -486,8 +501,7 @@ cells).
 
 The conversion of one row, ``slv_qr_conv_row``, misses setup at WC by
 1,002 ps in its layout, so ``make pnr`` fails on it (see Units above 40,000
-cells). The layouts of ``slv_dispatch`` and ``slv_stats_acc`` miss hold, by
-49.8 ps and 0.6 ps at BC (see Layout results).
+cells). The other units pass (see Layout results).
 
 Findings
 --------
@@ -536,7 +550,8 @@ same as ``make synth``, which leaves ``rst_n`` untimed (see Constraints).
    * - Corners
      - ``WC`` and ``BC``, the macros' own libraries at both
    * - ``CORE_UTILIZATION``
-     - 45 %
+     - 45 %, 28 % for ``slv_qr_out`` and ``slv_qr_conv_row``, 25 % for
+       ``slv_dispatch``
    * - ``PLACE_DENSITY``
      - 0.55
    * - ``MACRO_PLACE_HALO``
@@ -544,7 +559,8 @@ same as ``make synth``, which leaves ``rst_n`` untimed (see Constraints).
    * - ``PLACE_PINS_ARGS``
      - pins on every track
    * - ``HOLD_SLACK_MARGIN``
-     - 10 ps for ``slv_chan_store``, none for the other units
+     - 10 ps for ``slv_chan_store`` and ``slv_stats_acc``, none for the
+       other units
    * - ``POST_CTS_TCL``
      - ``syn/hold_repair.tcl``
    * - ``POST_FINAL_REPORT_TCL``
@@ -552,12 +568,16 @@ same as ``make synth``, which leaves ``rst_n`` untimed (see Constraints).
 
 ``slv_dispatch`` and ``slv_ingest`` have about 2,500 port bits, which is more
 than every second track of their die edge holds, so pins are placed on every
-track. The stock hold repair stops after adding a fifth of the instance
-count in buffers, which leaves thousands of hold violations at BC. The hook
-after clock tree synthesis therefore repeats the repair before routing, in
-passes that each add at most one buffer per instance, up to three passes.
-The margin of the channel store is explained under Covariance unit and
-whitening store.
+track. ``slv_qr_out`` and ``slv_qr_conv_row`` have 7,606 and 4,066 port bits,
+which need a longer die edge than a core at 45 % gives. The stock hold repair
+stops after adding a fifth of the instance count in buffers, which leaves
+thousands of hold violations at BC. The hook after clock tree synthesis
+therefore repeats the repair before routing, in passes that each add at most
+one buffer per instance, up to three passes. ``slv_dispatch`` needs more hold
+buffers than it has cells, and its core at 25 % leaves room for them. The
+hold margin of ``slv_chan_store`` and ``slv_stats_acc`` covers the hold
+slack that detailed routing takes after the last repair (see Layout
+results).
 
 Every port has its own minimum and maximum delay (see Constraints), so hold
 at the unit's edge is checked against the earliest arrival that a
@@ -844,11 +864,10 @@ register to register runs from the beat counter of the drain into the column
 unit of the covariance unit (``u_irc.irc_issue_q[1]`` to
 ``u_irc.u_wcol.g_row[3].g_elem[2].wcol_rr_s1[29]``, +206 ps).
 
-The channel store repairs hold with a margin of 10 ps, the only unit that
-does. Detailed routing takes about 6 ps of hold slack after the last repair,
-and without the margin a path between two registers of the column unit
-missed hold at BC by 5.7 ps. With it the hold slack at BC is 4.6 ps, on the
-path from the write data register ``cs_wr_data_s1[14]`` to the data pin
+The channel store repairs hold with a margin of 10 ps. Detailed routing
+takes about 6 ps of hold slack after the last repair, and without the margin
+a path between two registers of the column unit misses hold at BC by 5.7 ps.
+With it the hold slack at BC is 4.6 ps, on the path from the write data register ``cs_wr_data_s1[14]`` to the data pin
 ``wd_in[14]`` of the macro ``g_macro[15].u_ram.g_macro.u_macro``. The macro
 asks for 50 ps of hold time on top of the clock uncertainty, so its data pins
 need the longest delay for hold in the unit. The repair after clock tree
@@ -867,16 +886,48 @@ Passing a layout
 ~~~~~~~~~~~~~~~~
 
 A unit passes when every signal net is routed, the router reports no DRC
-violation, and the worst setup and hold slack are not negative at WC or at
-BC. Recovery and removal at every asynchronous set or clear pin count
-among these checks, and a unit with such pins must show a recovery and a
-removal path at both corners, so that an exception that hid them would fail
-the unit. ``syn/check_layout.py`` reads these figures from the reports of the
-flow and prints one line for each unit. A missing report or figure fails the
+violation, and the worst setup, hold, recovery and removal slack are not
+negative at WC or at BC. An asynchronous set or clear pin that a tie cell or
+a supply net drives is never timed and is counted apart. Every other
+asynchronous pin must have a recovery path and a removal path at both
+corners, so that an exception that hides the reset timing of any one of
+them fails the unit. ``syn/check_layout.py`` reads these figures from the
+reports of the flow and prints one line for each unit. A missing report, a
+missing or repeated figure and a line that it cannot read each fail the
 unit. The routed netlist must also be proved equal to the RTL, and only a
 completed proof passes. The proof matches registers by their function rather
 than by name and lets the RTL start in any state that serves, so it covers
 the buffers, resizing and rebuilt logic of the layout.
+
+The hook ``syn/layout_report.tcl`` writes ``6_layout_check.rpt``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Content
+   * - ``corner C setup S hold H``
+     - worst setup and hold slack at corner C
+   * - ``nets N unrouted U``
+     - signal nets with two or more pins, and those without wires
+   * - ``asynchronous pins A tied T driven D``
+     - asynchronous pins of all registers, those driven by a tie cell or a
+       supply net, and the rest
+   * - ``corner C recovery timed R worst S removal timed M worst S``
+     - driven pins with a recovery path and with a removal path at corner C,
+       and the worst slack of each (``none`` where no pin is timed)
+
+A pin counts as tied only by its own driver, and not by constants that
+timing propagates through logic, so that a case analysis on ``rst_n`` shows
+as pins without timing rather than as tied pins. Each check at each corner
+is one query that returns one path for every pin that has one.
+
+A false path from ``rst_n`` to four of the five driven asynchronous pins of
+``slv_stats_div`` fails the check (recovery and removal timed at 1 of 5 pins
+at both corners), although the worst recovery and removal slack stay at
++1,747 ps and +60 ps at WC. A case analysis that holds ``rst_n`` high fails
+``slv_timing`` in the same way (0 of 526). Each was added to the constraints
+of a copy of the routed flow.
 
 .. code-block:: sh
 
@@ -891,16 +942,10 @@ Layout results
 
 Cells and area are those of the routed layout, with the hold buffers and tap
 cells and without the fill. Utilization is that area over the core area.
-Slacks are in ps. Every unit was laid out by ``make pnr NUM_CORES=3``, in
-calls that each took a part of ``PNR_UNITS`` and wrote to the same
-``PNR_DIR``, and the table gives the commit of each layout. ``slv_host`` and
-``slv_ingest`` were laid out at commit ``acff64a``, which holds the order
-check of the host tables, together with ``slv_chan_store``,
-``slv_dispatch`` and ``slv_stats_acc``, whose first layouts failed at commit
-``17eef53``. The RTL of the other units is the same at both commits, and the
-later hold repair differs for them only in a buffer limit that none of them
-reaches. The calls took 17 min 22 s, 16 min 3 s, 6 min and 3 min on three
-cores each, two at a time, with at most 2.0 GB of memory each.
+Slacks are in ps. Every unit was laid out at commit ``2e3fd06`` by ``make pnr
+NUM_CORES=3``, in two calls side by side that each took a part of
+``PNR_UNITS`` and wrote to the same ``PNR_DIR``. The calls took 20 min 53 s
+and 21 min 11 s, with at most 2.0 GB of memory each.
 
 .. list-table:: Size after routing
    :header-rows: 1
@@ -913,10 +958,10 @@ cores each, two at a time, with at most 2.0 GB of memory each.
      - Utilization
    * - ``slv_dispatch``
      - 3,948
-     - 12,273
-     - 6,964
-     - 1,202
-     - 100 %
+     - 12,578
+     - 7,145
+     - 1,241
+     - 57 %
    * - ``slv_timing``
      - 3,996
      - 8,168
@@ -991,10 +1036,10 @@ cores each, two at a time, with at most 2.0 GB of memory each.
      - 71 %
    * - ``slv_stats_acc``
      - 12,025
-     - 36,321
-     - 19,714
-     - 4,752
-     - 87 %
+     - 36,754
+     - 20,147
+     - 4,791
+     - 88 %
    * - ``slv_stats_form``
      - 5,525
      - 9,253
@@ -1019,12 +1064,6 @@ cores each, two at a time, with at most 2.0 GB of memory each.
      - 2,298
      - 6,052
      - 50 %
-   * - ``slv_qr_col``
-     - 75,261
-     - 95,743
-     - 3,877
-     - 9,397
-     - 57 %
    * - ``slv_qr_front``
      - 63,529
      - 87,758
@@ -1037,6 +1076,12 @@ cores each, two at a time, with at most 2.0 GB of memory each.
      - 11,175
      - 3,981
      - 47 %
+   * - ``slv_qr_col``
+     - 75,261
+     - 95,743
+     - 3,877
+     - 9,397
+     - 57 %
    * - ``slv_qr_conv_row``
      - 7,352
      - 12,413
@@ -1071,16 +1116,16 @@ cores each, two at a time, with at most 2.0 GB of memory each.
      - Commit
      - Target
    * - ``slv_dispatch``
-     - +235
-     - -46
-     - +652
-     - -50
-     - 13,195
+     - +194
+     - +52
+     - +635
+     - +0.3
+     - 13,390
      - 0
      - equivalent
-     - 49
-     - ``acff64a``
-     - ``make pnr``, misses hold at WC and BC
+     - 52
+     - ``2e3fd06``
+     - ``make pnr``
    * - ``slv_timing``
      - +635
      - +69
@@ -1089,8 +1134,8 @@ cores each, two at a time, with at most 2.0 GB of memory each.
      - 7,893
      - 0
      - equivalent
-     - 40
-     - ``17eef53``
+     - 42
+     - ``2e3fd06``
      - ``make pnr``
    * - ``slv_host``
      - +165
@@ -1100,8 +1145,8 @@ cores each, two at a time, with at most 2.0 GB of memory each.
      - 46,421
      - 0
      - equivalent
-     - 85
-     - ``acff64a``
+     - 70
+     - ``2e3fd06``
      - ``make pnr``
    * - ``slv_chan_store``
      - +81
@@ -1111,8 +1156,8 @@ cores each, two at a time, with at most 2.0 GB of memory each.
      - 106,941
      - 0
      - equivalent
-     - 222
-     - ``acff64a``
+     - 286
+     - ``2e3fd06``
      - ``make pnr``
    * - ``slv_ingest``
      - +126
@@ -1122,8 +1167,8 @@ cores each, two at a time, with at most 2.0 GB of memory each.
      - 48,141
      - 0
      - equivalent
-     - 101
-     - ``acff64a``
+     - 73
+     - ``2e3fd06``
      - ``make pnr``
    * - ``slv_output``
      - +372
@@ -1133,8 +1178,8 @@ cores each, two at a time, with at most 2.0 GB of memory each.
      - 85,220
      - 0
      - equivalent
-     - 135
-     - ``17eef53``
+     - 134
+     - ``2e3fd06``
      - ``make pnr``
    * - ``slv_kbest_root``
      - +136
@@ -1144,8 +1189,8 @@ cores each, two at a time, with at most 2.0 GB of memory each.
      - 47,129
      - 0
      - equivalent
-     - 103
-     - ``17eef53``
+     - 105
+     - ``2e3fd06``
      - ``make pnr``
    * - ``slv_ped_sort``
      - +143
@@ -1155,8 +1200,8 @@ cores each, two at a time, with at most 2.0 GB of memory each.
      - 3,315
      - 0
      - equivalent
-     - 37
-     - ``17eef53``
+     - 31
+     - ``2e3fd06``
      - ``make pnr``
    * - ``slv_kbest_compl``
      - +299
@@ -1166,8 +1211,8 @@ cores each, two at a time, with at most 2.0 GB of memory each.
      - 12,710
      - 0
      - equivalent
-     - 45
-     - ``17eef53``
+     - 55
+     - ``2e3fd06``
      - ``make pnr``
    * - ``slv_kbest_alt``
      - +305
@@ -1177,8 +1222,8 @@ cores each, two at a time, with at most 2.0 GB of memory each.
      - 43,208
      - 0
      - equivalent
-     - 62
-     - ``17eef53``
+     - 85
+     - ``2e3fd06``
      - ``make pnr``
    * - ``slv_kbest_rank``
      - +913
@@ -1188,8 +1233,8 @@ cores each, two at a time, with at most 2.0 GB of memory each.
      - 10,956
      - 0
      - equivalent
-     - 42
-     - ``17eef53``
+     - 50
+     - ``2e3fd06``
      - ``make pnr``
    * - ``slv_soft_gain``
      - +249
@@ -1199,8 +1244,8 @@ cores each, two at a time, with at most 2.0 GB of memory each.
      - 1,841
      - 0
      - equivalent
-     - 33
-     - ``17eef53``
+     - 39
+     - ``2e3fd06``
      - ``make pnr``
    * - ``slv_lane_quality``
      - +266
@@ -1210,20 +1255,20 @@ cores each, two at a time, with at most 2.0 GB of memory each.
      - 72,568
      - 0
      - equivalent
-     - 100
-     - ``17eef53``
+     - 118
+     - ``2e3fd06``
      - ``make pnr``
    * - ``slv_stats_acc``
-     - +166
-     - +30
-     - +1,258
-     - -0.6
-     - 37,664
+     - +93
+     - +34
+     - +1,246
+     - +9
+     - 38,097
      - 0
      - equivalent
-     - 76
-     - ``acff64a``
-     - ``make pnr``, misses hold at BC
+     - 112
+     - ``2e3fd06``
+     - ``make pnr``
    * - ``slv_stats_form``
      - +346
      - +70
@@ -1232,8 +1277,8 @@ cores each, two at a time, with at most 2.0 GB of memory each.
      - 10,504
      - 0
      - equivalent
-     - 39
-     - ``17eef53``
+     - 48
+     - ``2e3fd06``
      - ``make pnr``
    * - ``slv_stats_div``
      - +253
@@ -1243,8 +1288,8 @@ cores each, two at a time, with at most 2.0 GB of memory each.
      - 3,040
      - 0
      - equivalent
-     - 32
-     - ``17eef53``
+     - 40
+     - ``2e3fd06``
      - ``make pnr``
    * - ``slv_stats_page``
      - +242
@@ -1254,8 +1299,8 @@ cores each, two at a time, with at most 2.0 GB of memory each.
      - 61,535
      - 0
      - equivalent
-     - 69
-     - ``17eef53``
+     - 70
+     - ``2e3fd06``
      - ``make pnr``
    * - ``slv_qr_lead``
      - +131
@@ -1265,19 +1310,8 @@ cores each, two at a time, with at most 2.0 GB of memory each.
      - 68,257
      - 0
      - equivalent
-     - 164
-     - ``17eef53``
-     - ``make pnr``
-   * - ``slv_qr_col``
-     - +45
-     - +98
-     - +961
-     - +14
-     - 99,434
-     - 0
-     - equivalent
-     - 257
-     - ``17eef53``
+     - 197
+     - ``2e3fd06``
      - ``make pnr``
    * - ``slv_qr_front``
      - +77
@@ -1287,8 +1321,8 @@ cores each, two at a time, with at most 2.0 GB of memory each.
      - 96,334
      - 0
      - equivalent
-     - 197
-     - ``17eef53``
+     - 216
+     - ``2e3fd06``
      - ``make pnr``
    * - ``slv_qr_out``
      - +87
@@ -1298,8 +1332,19 @@ cores each, two at a time, with at most 2.0 GB of memory each.
      - 47,823
      - 0
      - equivalent
-     - 85
-     - ``17eef53``
+     - 87
+     - ``2e3fd06``
+     - ``make pnr``
+   * - ``slv_qr_col``
+     - +45
+     - +98
+     - +961
+     - +14
+     - 99,434
+     - 0
+     - equivalent
+     - 306
+     - ``2e3fd06``
      - ``make pnr``
    * - ``slv_qr_conv_row``
      - -1,002
@@ -1309,8 +1354,8 @@ cores each, two at a time, with at most 2.0 GB of memory each.
      - 16,306
      - 0
      - equivalent
-     - 45
-     - ``17eef53``
+     - 60
+     - ``2e3fd06``
      - ``make pnr``, misses setup at WC
    * - ``slv_irc``
      - +104
@@ -1320,8 +1365,8 @@ cores each, two at a time, with at most 2.0 GB of memory each.
      - 66,300
      - 0
      - equivalent
-     - 163
-     - ``17eef53``
+     - 174
+     - ``2e3fd06``
      - ``make pnr``
    * - ``slv_irc_store``
      - +846
@@ -1331,162 +1376,220 @@ cores each, two at a time, with at most 2.0 GB of memory each.
      - 11,950
      - 0
      - equivalent
-     - 53
-     - ``17eef53``
+     - 61
+     - ``2e3fd06``
      - ``make pnr``
 
 The run time is that of the whole target for one unit, with synthesis, the
-layout and the equivalence check. Twenty-one units pass. ``slv_dispatch``
-misses hold by 49.8 ps at BC and 46.2 ps at WC, ``slv_stats_acc`` misses
-hold at BC by 0.6 ps, and ``slv_qr_conv_row`` misses setup at WC by
-1,002 ps, so ``make pnr`` fails. Every unit is routed without a DRC violation
-and is equivalent to its RTL.
+layout and the equivalence check. Twenty-three units pass.
+``slv_qr_conv_row`` misses setup at WC by 1,002 ps, so ``make pnr`` fails.
+Every unit is routed without a DRC violation and is equivalent to its RTL.
 
 ``slv_dispatch`` passes the 512 bits of the received vectors from
 ``ing_tile_y`` to ``dsp_lane_y`` without a register, and registers the 512
 bits of the channel from ``cs_h``. Each such bit needs 50 ps or more of
-buffers at BC, and the hold buffers fill the core that 45 % of the
-synthesized area gives (utilization 100 %). The repair then finds no room,
-and 109 endpoints keep their violations, the worst on ``dsp_lane_y``. The
-worst hold path of ``slv_stats_acc`` returns from ``ac_u2_base_q[131]`` to
-its own data pin. It meets hold after the repair after global routing and
-loses 0.6 ps in detailed routing.
+buffers at BC (see Constraints), and the unit takes 7,145 hold buffers
+against 3,948 cells after synthesis. A core at 45 % of the synthesized area
+is full before the repair ends, so the core of this unit is sized at 25 %.
+Its worst hold path at BC is one of the vector bits (``ing_tile_y[432]`` to
+``dsp_lane_y[432]``, +0.3 ps).
 
-.. list-table:: Worst recovery and removal slack at the asynchronous pins (ps)
+The worst hold path of ``slv_stats_acc`` at BC runs between two registers of
+the accumulator (``ac_u1_sig0_q[39]`` to ``ac_u2_sig_q[39]``, +8.6 ps).
+Detailed routing takes slack from its short register paths after the last
+repair, as in the channel store, and without the hold margin of 10 ps the
+path from ``ac_u2_base_q[131]`` back to its own data pin misses hold at BC by
+0.6 ps.
+
+.. list-table:: Asynchronous pins and their worst recovery and removal slack (ps)
    :header-rows: 1
 
    * - Unit
+     - Driven pins
+     - Tied pins
      - WC recovery
      - WC removal
      - BC recovery
      - BC removal
    * - ``slv_dispatch``
-     - +1,521
-     - +112
-     - +1,703
+     - 46
+     - 46
+     - +1,526
+     - +109
+     - +1,705
      - +33
    * - ``slv_timing``
+     - 526
+     - 526
      - +1,402
      - +89
      - +1,640
      - +25
    * - ``slv_host``
+     - 4,870
+     - 4,870
      - +1,326
      - +145
      - +1,602
      - +43
    * - ``slv_chan_store``
+     - 1,763
+     - 1,763
      - +1,191
      - +266
      - +1,540
      - +101
    * - ``slv_ingest``
+     - 743
+     - 743
      - +1,271
      - +125
      - +1,575
      - +38
    * - ``slv_output``
+     - 132
+     - 132
      - +1,067
      - +130
      - +1,473
      - +47
    * - ``slv_kbest_root``
+     - 13
+     - 13
      - +1,640
      - +143
      - +1,760
      - +49
    * - ``slv_ped_sort``
+     - 10
+     - 10
      - +1,728
      - +68
      - +1,795
      - +21
    * - ``slv_kbest_compl``
+     - 4
+     - 4
      - +1,690
      - +106
      - +1,779
      - +31
    * - ``slv_kbest_alt``
+     - 14
+     - 14
      - +1,665
      - +113
      - +1,772
      - +25
    * - ``slv_kbest_rank``
+     - 3
+     - 3
      - +1,725
      - +70
      - +1,796
      - +13
    * - ``slv_soft_gain``
+     - 0
+     - 0
      - none
      - none
      - none
      - none
    * - ``slv_lane_quality``
+     - 29
+     - 29
      - +1,398
      - +107
      - +1,632
      - +27
    * - ``slv_stats_acc``
-     - +1,523
-     - +100
-     - +1,699
-     - +33
+     - 139
+     - 139
+     - +1,508
+     - +116
+     - +1,689
+     - +43
    * - ``slv_stats_form``
+     - 18
+     - 18
      - +1,692
      - +91
      - +1,779
      - +27
    * - ``slv_stats_div``
+     - 5
+     - 5
      - +1,747
      - +59
      - +1,800
      - +15
    * - ``slv_stats_page``
+     - 97
+     - 97
      - +1,335
      - +161
      - +1,612
      - +54
    * - ``slv_qr_lead``
+     - 19
+     - 19
      - +1,527
      - +172
      - +1,708
      - +59
-   * - ``slv_qr_col``
-     - none
-     - none
-     - none
-     - none
    * - ``slv_qr_front``
+     - 45
+     - 45
      - +1,395
      - +146
      - +1,638
      - +47
    * - ``slv_qr_out``
+     - 1,177
+     - 1,177
      - +1,487
      - +128
      - +1,677
      - +39
+   * - ``slv_qr_col``
+     - 0
+     - 0
+     - none
+     - none
+     - none
+     - none
    * - ``slv_qr_conv_row``
+     - 0
+     - 0
      - none
      - none
      - none
      - none
    * - ``slv_irc``
+     - 85
+     - 85
      - +1,209
      - +193
      - +1,542
      - +69
    * - ``slv_irc_store``
+     - 547
+     - 547
      - +1,114
      - +192
      - +1,494
      - +85
 
-The figures come from ``6_layout_check.rpt`` of each unit. ``slv_soft_gain``,
-``slv_qr_col`` and ``slv_qr_conv_row`` have no register with an asynchronous
-clear. The worst removal path of ``slv_timing`` at BC (+24.8 ps) runs from
-``rst_n`` through the hold buffers that the repair put at the port and the
-unit's reset tree to the set pin of ``tm_sym_next_q[2]``. It is also the
-worst path of the minimum-delay report in ``6_finish.rpt``.
+The figures come from ``6_layout_check.rpt`` of each unit, and every driven
+pin has a recovery and a removal path at both corners. Each register with an
+asynchronous clear is a ``DFFASRHQNx1_ASAP7_75t_R``, whose unused set or
+clear pin a tie cell holds high, so half of the asynchronous pins are tied.
+``slv_soft_gain``, ``slv_qr_col`` and ``slv_qr_conv_row`` have no register
+with an asynchronous clear. The worst removal path of ``slv_timing`` at BC
+(+24.8 ps) runs from ``rst_n`` through the hold buffers that the repair put
+at the port and the unit's reset tree to the set pin of
+``tm_sym_next_q[2]``. It is also the worst path of the minimum-delay report
+in ``6_finish.rpt``.
 
 .. list-table:: Whole layouts past the limit
    :header-rows: 1
@@ -1543,10 +1646,10 @@ because ``syn/constraints.sdc`` applies the 50 ps clock uncertainty to hold as
 well as to setup and a register's clock-to-output delay at BC is about 35 ps.
 The ports add more. An input reaches a register that sits at the end of the
 unit's clock tree (about 60 to 170 ps at BC) only 32 ps after the clock edge,
-and a path from an input to an output must take 53 ps at BC to meet the
-minimum delays of both ports. Units with wide inputs into registers or
-macros take the most (``slv_irc_store`` 8.8 and ``slv_dispatch`` 6.0 hold
-buffers for every register), and ``slv_soft_gain`` the fewest (1.1). A
+and a path from an input to an output needs 53 ps (see Constraints). Units
+with wide inputs into registers or macros take the most (``slv_irc_store``
+8.8 and ``slv_dispatch`` 6.1 hold buffers for every register), and
+``slv_soft_gain`` the fewest (1.1). A
 buffer is about twice as slow at WC as at BC, so the hold buffers at the
 ports also take setup slack from paths that start at an input. The worst
 setup slack at WC of ``slv_irc``, from ``irc_in_user[12]`` to ``ws_clr_en``,

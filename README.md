@@ -126,7 +126,7 @@ runs `make ci`: `lint`, the tests with coverage on (`test-coverage`), `elab`,
 | Line and branch coverage of the RTL over the whole suite | 96.5% of lines, 96.8% of branches (the lines of constant functions, which run only at elaboration, count as missed), all 77 cover points of `slv_cover_chk.sv` reached | at least 90% each, every point | `make test-coverage`, `make coverage` |
 | Proofs of order, exact latency, credit and loss on the dispatcher and output unit | pass, unbounded (k-induction) | pass | `make formal` |
 | Mutants, 48 one-line faults of every unit, interference rejection included | 42 killed, 2 waived as equivalent in use, 4 proved equivalent | every fault killed, proved equivalent or at most 2 waived | `make mutants` |
-| Layout of 24 units and sub-units (table in `doc/synthesis.rst`) | every net routed, no router DRC violation, each routed netlist equivalent to its RTL, recovery and removal timed at every asynchronous pin, no negative setup or hold slack at WC and BC but for three units: `slv_dispatch` misses hold by 49.8 ps at BC, `slv_stats_acc` misses hold by 0.6 ps at BC, and one row of the QR engine's conversion unit misses setup at WC by 1,002 ps from input to output | no violation, no negative slack | `make pnr` |
+| Layout of 24 units and sub-units (table in `doc/synthesis.rst`) | every net routed, no router DRC violation, each routed netlist equivalent to its RTL, recovery and removal timed at every asynchronous pin that no tie cell drives, no negative setup, hold, recovery or removal slack at WC and BC in 23 units; one row of the QR engine's conversion unit misses setup at WC by 1,002 ps from input to output | no violation, no negative slack | `make pnr` |
 | Netlist of `slv_top` from X in four states, without timing | control outputs known from the release, and the one-PRB, the full-symbol and a two-PRB interference rejection test replayed on it match the model, in 4 min 39 s and at most 6.2 GB on the netlist of `make gatesim-synth` with interference rejection (5,062,996 cells). The flat netlist of `make synth` last ran before interference rejection, in 4 min 26 s and 9.2 GB | both, on the 24 GB machine | `make gatesim` |
 
 The lane and the statistics unit are laid out by the sub-units that hold
@@ -147,9 +147,7 @@ measured on the real-valued QR engine (`doc/acceptance.rst`).
 | The QR engine is not laid out whole, so the follower pair cycle through t, the hand-over from the main array to the tail array and the conversion have only the layout estimate (`make synth SYNTH_TOP=slv_qr`) | The leader unit, a follower column and the front-end and output units pass in their own layouts, each against port delays of 0.30 of the period. The engine has about a million cells |
 | BER ratio 1.29 at 64-QAM and 22 dB against 1.25 on the ten-times sample of the detection order study with the bit-exact lane model, 1,300 against 1,007 errors (`make order-study`) | The floating-point real SQRD order gives 1.32 at this point and the QR engine's bit-exact model with the floating-point search 1.31, so the loss comes from the order and the K=10 search and not from the lane's arithmetic. The acceptance test's own vectors give 1.00 there |
 | The top-level tests run on the netlist only as replays of their recordings on the RTL, which never stall the LLR stream (`make gatesim`) | Through VPI the simulator takes about ten times the memory of a plain testbench, more than the 24 GB of the machine for this netlist |
-| The channel store's layout keeps only 4.6 ps of hold slack at BC, on a data pin of a channel macro, with a hold margin of 10 ps in its repair (`make pnr PNR_UNITS=slv_chan_store`) | Detailed routing takes about 6 ps of hold slack after the last repair, and without the margin the unit misses hold at BC by 5.7 ps. The other units are repaired without a margin |
-| `slv_dispatch` misses hold by 49.8 ps at BC and 46.2 ps at WC in its layout, so `make pnr` fails (`make pnr PNR_UNITS=slv_dispatch`) | The 512 bits of `ing_tile_y` pass to `dsp_lane_y` without a register and the 512 bits of `cs_h` go straight into registers, so each needs 50 ps or more of hold buffers at BC against the minimum port delays. The buffers fill the core, which is sized at 45% of the synthesized area, and the repair finds no room for the last 109 endpoints, the worst on `dsp_lane_y`. On a copy of the flow with a `CORE_UTILIZATION` of 25% for this unit it passed with 0.3 ps of hold slack at BC. The setting is not in `syn/config.mk` |
-| `slv_stats_acc` misses hold at BC by 0.6 ps in its layout, so `make pnr` fails (`make pnr PNR_UNITS=slv_stats_acc`) | The path from `ac_u2_base_q[131]` back to its own data pin meets hold after the last repair and loses 0.6 ps in detailed routing. On a copy of the flow with the channel store's hold margin of 10 ps it passed with 8.6 ps. The margin is not set for this unit |
+| The channel store and the statistics accumulator meet hold at BC only with a hold margin of 10 ps in their repair, and keep 4.6 ps and 8.6 ps (`make pnr PNR_UNITS="slv_chan_store slv_stats_acc"`) | Detailed routing takes up to about 6 ps of hold slack after the last repair, and without the margin the two units miss hold at BC by 5.7 ps and 0.6 ps. The other units are repaired without a margin, and two of them keep less than 1 ps at BC: the dispatcher 0.3 ps, on a bit of the received vector that passes through it, and the QR engine's front-end unit 0.8 ps |
 | Bits 0 to 3 of the soft-output LLR register never reach a port byte, so a fault on them cannot be caught at the LLR port (`make gatesim`, planted faults in `tools/README.rst`) | The port byte is clamp((x + 16) >>> 5) of the 13-bit LLR x, which drops them. No LLR of the three replays depends on them, faults on bits 0 and 3 passed every replay and a fault on bit 4 failed all three. The registers of these bits cost area for nothing |
 | `irc_accuracy_64qam` and `irc_accuracy_256qam` miss the BER ratio at one point each and are reported as expected failures. With interference 30 dB above the noise at the highest SNR, the raw BER is 1.318 times the whitened K=64 search's at 64-QAM and 27 dB (58 against 44 errors) and 1.275 times at 256-QAM and 33 dB (51 against 40 errors), against at most 1.25. Every other check of the two tests passes, and a failure of any other check fails them (`make test`, `test_accept_irc.py`) | On ten times the test's sample the design gives 1.11 and 1.13 (`make irc-accuracy-study`), and two of the ten draws of the test's size exceed 1.25 at each point, so the misses are the spread of a sample of about 40 reference errors. Fixed-point against floating-point whitening is 1.02 and 1.00 there, and the floating-point K=10 search 1.00 and 1.04 (Covariance unit chapter, section Accuracy study). No word length was changed |
 | A priori input for iterative detection and decoding (replays, the prior stream, the prior-aware search and extrinsic LLRs) is not built | Only its bit-exact model and fixed-point study (`make prior-study`), its floating-point references and the plan of its interfaces exist. The plan lists two open findings: the thresholds of the root and of level 7 for a tile's first vector cannot be formed in time from the final R diagonal, and the threshold storage and arithmetic are in no area budget (A priori input plan chapter, section Findings). With the study's 3-bit reciprocal of the diagonal, children leave slightly out of order in 2.1% of vectors, so the K-best checker's rule that pops never decrease will not hold for replay tiles |
