@@ -148,6 +148,7 @@ measured on the real-valued QR engine (`doc/acceptance.rst`).
 | BER ratio 1.29 at 64-QAM and 22 dB against 1.25 on the ten-times sample of the detection order study with the bit-exact lane model, 1,300 against 1,007 errors (`make order-study`) | The floating-point real SQRD order gives 1.32 at this point and the QR engine's bit-exact model with the floating-point search 1.31, so the loss comes from the order and the K=10 search and not from the lane's arithmetic. The acceptance test's own vectors give 1.00 there |
 | The top-level tests run on the netlist only as replays of their recordings on the RTL, which never stall the LLR stream (`make gatesim`) | Through VPI the simulator takes about ten times the memory of a plain testbench, more than the 24 GB of the machine for this netlist |
 | The channel store and the statistics accumulator meet hold at BC only with a hold margin of 10 ps in their repair, and keep 4.6 ps and 8.6 ps (`make pnr PNR_UNITS="slv_chan_store slv_stats_acc"`) | Detailed routing takes up to about 6 ps of hold slack after the last repair, and without the margin the two units miss hold at BC by 5.7 ps and 0.6 ps. The other units are repaired without a margin, and two of them keep less than 1 ps at BC: the dispatcher 0.3 ps, on a bit of the received vector that passes through it, and the QR engine's front-end unit 0.8 ps |
+| The reset tree from the synchronizer to the units, and the wires between units, are built and timed in no layout, because `slv_top` is laid out only unit by unit (`make pnr`) | Each unit times its own `rst_n` as an input that arrives 32 to 814 ps after the clock edge, and its other ports against the same minimum and maximum delays, so these delays are the budget that a top-level layout would have to meet (Synthesis, section Constraints) |
 | Bits 0 to 3 of the soft-output LLR register never reach a port byte, so a fault on them cannot be caught at the LLR port (`make gatesim`, planted faults in `tools/README.rst`) | The port byte is clamp((x + 16) >>> 5) of the 13-bit LLR x, which drops them. No LLR of the three replays depends on them, faults on bits 0 and 3 passed every replay and a fault on bit 4 failed all three. The registers of these bits cost area for nothing |
 | `irc_accuracy_64qam` and `irc_accuracy_256qam` miss the BER ratio at one point each and are reported as expected failures. With interference 30 dB above the noise at the highest SNR, the raw BER is 1.318 times the whitened K=64 search's at 64-QAM and 27 dB (58 against 44 errors) and 1.275 times at 256-QAM and 33 dB (51 against 40 errors), against at most 1.25. Every other check of the two tests passes, and a failure of any other check fails them (`make test`, `test_accept_irc.py`) | On ten times the test's sample the design gives 1.11 and 1.13 (`make irc-accuracy-study`), and two of the ten draws of the test's size exceed 1.25 at each point, so the misses are the spread of a sample of about 40 reference errors. Fixed-point against floating-point whitening is 1.02 and 1.00 there, and the floating-point K=10 search 1.00 and 1.04 (Covariance unit chapter, section Accuracy study). No word length was changed |
 | A priori input for iterative detection and decoding (replays, the prior stream, the prior-aware search and extrinsic LLRs) is not built | Only its bit-exact model and fixed-point study (`make prior-study`), its floating-point references and the plan of its interfaces exist. The plan lists two open findings: the thresholds of the root and of level 7 for a tile's first vector cannot be formed in time from the final R diagonal, and the threshold storage and arithmetic are in no area budget (A priori input plan chapter, section Findings). With the study's 3-bit reciprocal of the diagonal, children leave slightly out of order in 2.1% of vectors, so the K-best checker's rule that pops never decrease will not hold for replay tiles |
