@@ -1646,13 +1646,30 @@ points.
      - 29 min 14 s, 296 passed and 2 expected failures
      - 515 s
      - about 2 min
+   * - ``208185f``, with the allocation order rule, the restored acceptance
+       checks and the per-pin reset check of the layouts
+     - 8
+     - 15 min 47 s, passed
+     - 8 min 20 s, 353 passed and 2 expected failures
+     - 145 s
+     - about 1.5 min
+   * - ``66105ec``, the same RTL and tests
+     - 2 (``taskset``)
+     - 40 min 58 s, passed
+     - 27 min 42 s, 353 passed and 2 expected failures
+     - 499 s
+     - about 1.5 min
 
 In the run on two cores at ``9323ffd``, lint took about 1 minute, the
 structural check and the mutants about 8 minutes together and the coverage
 report less than a minute. In the run on two cores at ``c861e0f`` the mutants
-took 701 s for 48 rows on 2 jobs. Both two-core runs used two cores of the
-8-core machine under ``taskset``, the second while the other six cores were
-idle.
+took 701 s for 48 rows on 2 jobs. The two-core runs used two cores of the
+8-core machine under ``taskset``, the second and third while the other six
+cores were idle. In the runs at ``208185f`` and ``66105ec`` the mutants gave 42
+killed, 2 waived and 4 proved, and the coverage report 96.5% of lines, 96.8%
+of branches and all 77 cover points. The two expected failures are the
+accuracy points of interference rejection listed in the README's known
+issues.
 
 The run of section Results, the former latest, took 21 minutes 57 seconds with
 ``NPROC=6`` on the shared 8-core machine. ``.ci/run`` was also run whole on
