@@ -60,6 +60,13 @@ make -C "$out_dir/flow" -f "$FLOW_HOME/Makefile" \
   WORK_HOME="$out_dir/flow" \
   OPENROAD_EXE="$(command -v laypnr)" \
   SYNTH_NETLIST_FILES="$out_dir/synth/$unit.v" \
+  PRE_FLOORPLAN_TCL="$repo/tools/pnr_opt.tcl" \
+  PRE_GLOBAL_PLACE_TCL="$repo/tools/pnr_opt.tcl" \
+  PRE_REPAIR_TIMING_POST_PLACE_TCL="$repo/tools/pnr_opt.tcl" \
+  PRE_RESIZE_TCL="$repo/tools/pnr_opt.tcl" \
+  PRE_CTS_TCL="$repo/tools/pnr_opt.tcl" \
+  PRE_GLOBAL_ROUTE_TCL="$repo/tools/pnr_opt.tcl" \
+  PRE_DETAIL_ROUTE_TCL="$repo/tools/pnr_opt.tcl" \
   NUM_CORES="$cores" > "$out_dir/flow.log" 2>&1
 flow_status=$?
 flow_time=$((SECONDS - start))
@@ -75,6 +82,10 @@ start=$SECONDS
 eq_dir=$out_dir/eq
 cp "$results/6_final.v" "$eq_dir/in/net.v"
 cp -r "$out_dir/synth/stages" "$eq_dir/in/st"
+
+# eqcheck takes about 3 GB per thread on the largest units, so it gets at
+# most two threads whatever the layout had
+eq_threads=$((cores < 2 ? cores : 2))
 
 lib_list=$(printf "'%s', " "${libs[@]}")
 
@@ -97,7 +108,7 @@ golden_x: free
 coarse_cells: true
 clock: $clock_list
 hints: ['in/st']
-threads: $cores
+threads: $eq_threads
 budget_wall_s: 3600
 report_json: 'report.json'
 log_file: 'eqcheck.log'

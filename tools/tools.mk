@@ -24,8 +24,9 @@ TOOLS_VERSION_CMD = gatesyn --version; poppy --version; eqcheck --version; laypn
 
 # synthesis for layout, the stock flow of OpenROAD-flow-scripts on laypnr and
 # eqcheck of the routed netlist against the RTL, for one unit into PNR_DIR/unit
+# on as many cores as the second argument gives
 NUM_CORES ?= 4
-PNR_CMD = tools/pnr.sh $(1) $(PNR_DIR)/$(1) $(NUM_CORES) $(SYNTH_MEMORY_BITS) $(SYNTH_GOAL) $(ASAP7_SLOW_LIBS)
+PNR_CMD = tools/pnr.sh $(1) $(PNR_DIR)/$(1) $(2) $(SYNTH_MEMORY_BITS) $(SYNTH_GOAL) $(ASAP7_SLOW_LIBS)
 
 # team tools that CI needs on the path
 TEAM_TOOLS_CI = gatesyn
