@@ -88,16 +88,13 @@ synth-unit:
 formal:
 	python3 formal/run_formal.py --build $(BUILD)/formal
 
-# units under 40,000 cells whole, the lane and the statistics unit by the
-# sub-units that hold their deepest paths, and the qr engine by its leader,
-# front end and output units, one follower column of the main array and one
-# row of the conversion unit. the covariance unit and the channel store that
-# contains it are over the limit and laid out whole
-PNR_UNITS ?= slv_dispatch slv_timing slv_host slv_chan_store slv_ingest slv_output \
-  slv_kbest_root slv_ped_sort slv_kbest_compl slv_kbest_alt slv_kbest_rank \
-  slv_soft_gain slv_lane_quality slv_stats_acc slv_stats_form slv_stats_div \
-  slv_stats_page slv_qr_lead slv_qr_front slv_qr_out slv_qr_col slv_qr_conv_row \
-  slv_irc slv_irc_store
+# every block of the top laid out whole, those over 40,000 cells included.
+# The two largest, the QR engine and the search, run one at a time on all
+# cores, and the rest side by side on NUM_CORES cores each
+PNR_UNITS ?= slv_qr slv_kbest slv_host slv_chan_store slv_output slv_stats slv_ingest slv_soft \
+  slv_lane_quality slv_irc_store slv_dispatch slv_timing
+PNR_LARGE ?= slv_qr slv_kbest
+PNR_JOBS ?= $(shell echo $$(( $(NPROC) / $(NUM_CORES) > 0 ? $(NPROC) / $(NUM_CORES) : 1 )))
 PNR_DIR ?= $(BUILD)/pnr
 
 .PHONY: pnr gatesim gatesim-synth
@@ -114,9 +111,11 @@ gatesim:
 	$(GATESIM_CMD)
 
 pnr:
-	status=0; for unit in $(PNR_UNITS); do \
-	  $(call PNR_CMD,$$unit) || status=1; \
+	status=0; for unit in $(filter $(PNR_LARGE),$(PNR_UNITS)); do \
+	  $(call PNR_CMD,$$unit,$(NPROC)) || status=1; \
 	done; \
+	printf '%s\n' $(filter-out $(PNR_LARGE),$(PNR_UNITS)) | \
+	  xargs -r -P $(PNR_JOBS) -I{} $(call PNR_CMD,{},$(NUM_CORES)) || status=1; \
 	python3 syn/check_layout.py --build $(PNR_DIR) $(PNR_UNITS) || status=1; \
 	exit $$status
 

@@ -31,10 +31,10 @@ export SYNTH_HIERARCHICAL = 1
 # every second track of their die edge holds
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# slv_qr_out and slv_qr_conv_row have 7,606 and 4,066 port bits, which need a
-# longer die edge than a core at 45 % gives even with pins on every track
-ifneq ($(filter $(DESIGN_NAME),slv_qr_out slv_qr_conv_row),)
-export CORE_UTILIZATION = 28
+# the QR engine, about a million cells, placed denser so that the wires of
+# its front end and of the follower pair cycle stay short across its die
+ifeq ($(DESIGN_NAME),slv_qr)
+export PLACE_DENSITY = 0.65
 endif
 
 # room for the hold buffers of slv_dispatch: its 512-bit vector path from
@@ -44,9 +44,9 @@ ifeq ($(DESIGN_NAME),slv_dispatch)
 export CORE_UTILIZATION = 25
 endif
 
-# a hold margin for slv_chan_store and slv_stats_acc: detailed routing takes
-# up to 6 ps from register pairs after the last hold repair
-ifneq ($(filter $(DESIGN_NAME),slv_chan_store slv_stats_acc),)
+# a hold margin for slv_chan_store: detailed routing takes up to 6 ps from
+# register pairs after the last hold repair
+ifeq ($(DESIGN_NAME),slv_chan_store)
 export HOLD_SLACK_MARGIN = 10
 endif
 
