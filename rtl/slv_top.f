@@ -32,6 +32,7 @@ lane/slv_kbest_pe2.v
 lane/slv_kbest_rank.v
 lane/slv_kbest_residual.v
 lane/slv_kbest_root.v
+lane/slv_lane_ctx.v
 lane/slv_lane.v
 lane/slv_lane_quality.v
 lane/slv_ped_sort.v

@@ -147,7 +147,9 @@ module slv_lane_chk #(
 
 endmodule
 
-bind slv_lane slv_lane_chk #(
+// bound into slv_lane_ctx, because the depth parameter cannot be taken through
+// a hierarchical name. the two lane outputs are reached upward in slv_lane
+bind slv_lane_ctx slv_lane_chk #(
     .CTX_DEPTH(CTX_DEPTH)
 ) u_slv_lane_chk (
     .clk           (clk),
@@ -159,6 +161,6 @@ bind slv_lane slv_lane_chk #(
     .kb_cand_start (kb_cand_start),
     .soft_in_perm  (lane_perm_q[lane_soft_ptr_q]),
     .lane_st_pop   (lane_st_pop),
-    .lane_llr_valid(lane_llr_valid),
-    .lane_st_valid (lane_st_valid)
+    .lane_llr_valid(slv_lane.lane_llr_valid),
+    .lane_st_valid (slv_lane.lane_st_valid)
 );

@@ -29,7 +29,7 @@ THIRD_LANE_TRIES = 100
 THIRD_LANE_SNR_DB = {0: (0.0, 8.0), 1: (8.0, 20.0), 2: (14.0, 26.0), 3: (20.0, 32.0)}
 
 RTL_DIR = slv_runner.RTL
-LANE_SOURCES_NEEDED = ("slv_qr.v", "slv_kbest.v", "slv_ped_sort.v", "slv_soft.v", "slv_lane.v")
+LANE_SOURCES_NEEDED = ("slv_qr.v", "slv_kbest.v", "slv_ped_sort.v", "slv_soft.v", "slv_lane_ctx.v", "slv_lane.v")
 LANE_CHECKERS = ("slv_qr_chk.sv", "slv_qr_cols_chk.sv", "slv_qr_front_chk.sv", "slv_kbest_chk.sv", "slv_ped_sort_chk.sv",
                  "slv_soft_chk.sv", "slv_lane_chk.sv")
 MOD_ORDER = (4, 16, 64, 256)
