@@ -95,7 +95,7 @@ formal:
 # contains it are over the limit and laid out whole
 PNR_UNITS ?= slv_dispatch slv_timing slv_host slv_chan_store slv_ingest slv_output \
   slv_kbest_root slv_ped_sort slv_kbest_compl slv_kbest_alt slv_kbest_rank \
-  slv_soft_gain slv_lane_quality slv_stats_acc slv_stats_form slv_stats_div \
+  slv_soft_gain slv_lane_quality slv_lane_ctx slv_stats_acc slv_stats_form slv_stats_div \
   slv_stats_page slv_qr_lead slv_qr_front slv_qr_out slv_qr_col slv_qr_conv_row \
   slv_irc slv_irc_store
 PNR_DIR ?= $(BUILD)/pnr
