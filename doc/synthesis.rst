@@ -481,11 +481,11 @@ Findings
      - Finding
      - Effect
    * - ``slv_lane``
-     - ``lane_feed_idx`` selects one of the three vectors held in
-       ``lane_z_q`` (``rtl/lane/slv_lane.v``) but has two bits, so the
-       value 3 reads past the end.
-     - Simulation reads X there and the netlist any value. An assertion that
-       the index stays below 3 would close it.
+     - ``lane_feed_idx`` selected one of the three vectors held in
+       ``lane_z_q`` but had two bits, so the value 3 read past the end.
+     - Closed. The held vector is now selected by a case on
+       ``lane_feed_vec_q`` in ``slv_lane_ctx`` (``rtl/lane/slv_lane_ctx.v``),
+       whose default is vector 3, so no value reads past the end.
    * - ``slv_dispatch``
      - ``dsp_lane_ptr_q`` has two bits and indexes the three-entry
        ``dsp_lane_age_q`` in the issue rule (``rtl/front/slv_dispatch.v``).

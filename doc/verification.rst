@@ -1318,6 +1318,32 @@ jobs took 44 s.
      - killed by ``plain_packets_pass``, through ``a_clear_range``
      - 16
 
+The context queue and the vector feed of the lane moved from ``slv_lane.v``
+into ``slv_lane_ctx.v``, so rows 25, 27 and 32 name their new lines with
+unchanged text. ``run_mutants.py --only 25,27,32`` on two jobs took 102 s, and
+each row was killed in ``lane_random_tiles`` by the lane checker, which is now
+bound into ``slv_lane_ctx``.
+
+.. list-table:: Run of rows 25, 27 and 32 after the move
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Result
+     - Time (s)
+   * - 25
+     - ``slv_lane_ctx.v:215``
+     - killed through ``a_search_spacing``
+     - 53
+   * - 27
+     - ``slv_lane_ctx.v:151``
+     - killed through ``a_soft_perm``
+     - 54
+   * - 32
+     - ``slv_lane_ctx.v:214``
+     - killed through ``a_window_time``
+     - 49
+
 Formal proofs
 -------------
 

@@ -2,13 +2,16 @@ Lane
 ====
 
 A lane (``slv_lane``) detects one tile of four vectors every 40 cycles. It
-contains one sorted QR engine (``slv_qr``), one K-best search (``slv_kbest``)
-and one soft-output unit (``slv_soft``), a queue of the descriptor fields that
-the soft-output unit and the quality record need, the feed that hands the tile's four Z vectors to
-the search 10 cycles apart, and the quality unit (``slv_lane_quality``) that
-forms one record per tile for the quality statistics unit. The top level instantiates three lanes. A lane
-never stalls, and every step runs a fixed number of cycles after
-``lane_start``.
+contains one sorted QR engine (``slv_qr``), one K-best search (``slv_kbest``),
+one soft-output unit (``slv_soft``), the quality unit (``slv_lane_quality``)
+that forms one record per tile for the quality statistics unit, and the
+context unit (``slv_lane_ctx``). The context unit holds a queue of the
+descriptor fields that the soft-output unit and the quality record need, and
+the feed that hands the tile's four Z vectors to the search 10 cycles apart.
+``slv_lane`` itself contains only these five instances and the wires between
+them, so the lane's own logic is laid out with the context unit. The top level
+instantiates three lanes. A lane never stalls, and every step runs a fixed
+number of cycles after ``lane_start``.
 
 Interface
 ---------
@@ -107,9 +110,10 @@ the queue entry in the same cycle and from a copy held for vectors 1 to 3.
 Descriptor queue
 ----------------
 
-The queue is held in flops. Each entry holds layers, modulation, scale, noise
-reciprocal, erase, valid mask, allocation and slot (52 bits) and the real
-column permutation (24 bits, ``SLV_PERM_W``). The permutation is written from
+The queue is held in flops in ``slv_lane_ctx``. Each entry holds layers,
+modulation, scale, noise reciprocal, erase, valid mask, allocation, slot, the
+IRC flag and the whitening exponent (59 bits, ``CTX_W``) and the real column
+permutation (24 bits, ``SLV_PERM_W``). The permutation is written from
 ``qr_out_perm`` and reaches ``slv_soft`` (``soft_in_perm``) and the quality
 record unchanged, in the form of the Sorted QR engine chapter. Four pointers walk
 the queue in tile order:
@@ -138,16 +142,80 @@ the queue in tile order:
 An entry lives from ``lane_start`` to the cycle before ``lane_st_valid``, a
 span of ``SLV_QR_LAT + SLV_KB_LAT + 30 + SLV_ST_Q_LAT - 1`` cycles. The depth
 is the power of two at or above the number of tiles that can start within
-that span at one tile per 40 cycles, and ``slv_lane`` derives it from these
-localparams. With ``SLV_QR_LAT`` = 52 the span is 190 cycles, five tiles are
-in flight and the queue has 8 entries. The depth stays at 8 up to a span of
-319 cycles. Reset empties the queue and stops any vector feed, and a tile in
-flight during reset is lost.
+that span at one tile per 40 cycles, and ``slv_lane_ctx`` derives it from
+these localparams. With ``SLV_QR_LAT`` = 52 the span is 190 cycles, five
+tiles are in flight and the queue has 8 entries. The depth stays at 8 up to a
+span of 319 cycles. Reset empties the queue and stops any vector feed, and a
+tile in flight during reset is lost.
+
+Context unit
+------------
+
+``slv_lane_ctx`` holds the queue and the vector feed. Its inputs are
+``lane_start``, the descriptor fields it keeps (``desc_layers`` to
+``desc_wexp``), ``qr_out_valid``, ``qr_out_z`` and ``qr_out_perm`` from the QR
+engine, ``kb_cand_start`` from the search and ``lane_st_pop`` from the quality
+unit. Its outputs drive the search input (``kb_in_valid``, ``kb_in_z``,
+``kb_in_layers``, ``kb_in_mod``), the queue fields of ``slv_soft``
+(``soft_in_layers`` to ``soft_in_perm``) and those of ``slv_lane_quality``
+(``lane_st_layers`` to ``lane_st_wexp``). In the cycle of ``qr_out_valid``
+the search input passes from the QR outputs through a select without a
+register, so the unit has paths from input to output. Every other output comes
+from its registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Width
+     - Reset
+     - Content
+   * - ``lane_ctx_q``
+     - ``CTX_DEPTH`` x 59
+     - none
+     - descriptor fields of each tile in flight
+   * - ``lane_perm_q``
+     - ``CTX_DEPTH`` x 24
+     - none
+     - permutation of each tile in flight
+   * - ``lane_wr_ptr_q``, ``lane_qr_ptr_q``, ``lane_soft_ptr_q``,
+       ``lane_st_ptr_q``
+     - ``CTX_AW`` each
+     - 0
+     - write, QR, soft and record pointers
+   * - ``lane_win_vec_q``
+     - 2
+     - 0
+     - candidate windows seen of the tile at the soft pointer
+   * - ``lane_z_q``
+     - 432
+     - none
+     - Z vectors 1 to 3 of the last QR output
+   * - ``lane_kb_layers_q``, ``lane_kb_mod_q``
+     - 3, 2
+     - none
+     - layers and modulation for vectors 1 to 3
+   * - ``lane_feed_q``
+     - 1
+     - 0
+     - feed of vectors 1 to 3 in progress
+   * - ``lane_feed_cnt_q``
+     - 4
+     - 0
+     - cycles since the last vector entered the search
+   * - ``lane_feed_vec_q``
+     - 2
+     - 0
+     - vector the feed hands on next
 
 Checker
 -------
 
-``rtl/checkers/slv_lane_chk.sv`` is bound to every ``slv_lane`` instance.
+``rtl/checkers/slv_lane_chk.sv`` is bound to every ``slv_lane_ctx`` instance
+and takes its ``CTX_DEPTH`` from there. It reads ``lane_llr_valid`` and
+``lane_st_valid`` from the enclosing ``slv_lane`` by upward names, because a
+bind into ``slv_lane`` could not take the depth parameter through a
+hierarchical name.
 
 .. list-table::
    :header-rows: 1

@@ -537,9 +537,9 @@ Lane quality unit
 permutation of up to four tiles, written at ``qr_out_valid`` and released after
 the residuals of vector 3. A tile's entry is needed for ``SLV_KB_LAT + 40``
 cycles after its QR output, less than the 160 cycles after which four more
-tiles can arrive. The descriptor fields of the record come from the lane's own
-context queue, through a read pointer that the quality unit advances when it
-sends the record.
+tiles can arrive. The descriptor fields of the record come from the lane's
+context queue in ``slv_lane_ctx``, through a read pointer that the quality unit
+advances when it sends the record.
 
 .. list-table::
    :header-rows: 1
