@@ -92,7 +92,7 @@ formal:
 # The two largest, the QR engine and the search, run one at a time on all
 # cores, and the rest side by side on NUM_CORES cores each
 PNR_UNITS ?= slv_qr slv_kbest slv_host slv_chan_store slv_output slv_stats slv_ingest slv_soft \
-  slv_lane_quality slv_irc_store slv_dispatch slv_timing
+  slv_lane_quality slv_lane_ctx slv_irc_store slv_dispatch slv_timing
 PNR_LARGE ?= slv_qr slv_kbest
 PNR_JOBS ?= $(shell echo $$(( $(NPROC) / $(NUM_CORES) > 0 ? $(NPROC) / $(NUM_CORES) : 1 )))
 PNR_DIR ?= $(BUILD)/pnr
