@@ -44,9 +44,9 @@ ifeq ($(DESIGN_NAME),slv_dispatch)
 export CORE_UTILIZATION = 25
 endif
 
-# a hold margin for slv_chan_store: detailed routing takes up to 6 ps from
-# register pairs after the last hold repair
-ifeq ($(DESIGN_NAME),slv_chan_store)
+# a hold margin for slv_chan_store and slv_stats: detailed routing takes up
+# to 6 ps from register pairs after the last hold repair
+ifneq ($(filter $(DESIGN_NAME),slv_chan_store slv_stats),)
 export HOLD_SLACK_MARGIN = 10
 endif
 
