@@ -60,13 +60,6 @@ make -C "$out_dir/flow" -f "$FLOW_HOME/Makefile" \
   WORK_HOME="$out_dir/flow" \
   OPENROAD_EXE="$(command -v laypnr)" \
   SYNTH_NETLIST_FILES="$out_dir/synth/$unit.v" \
-  PRE_FLOORPLAN_TCL="$repo/tools/pnr_opt.tcl" \
-  PRE_GLOBAL_PLACE_TCL="$repo/tools/pnr_opt.tcl" \
-  PRE_REPAIR_TIMING_POST_PLACE_TCL="$repo/tools/pnr_opt.tcl" \
-  PRE_RESIZE_TCL="$repo/tools/pnr_opt.tcl" \
-  PRE_CTS_TCL="$repo/tools/pnr_opt.tcl" \
-  PRE_GLOBAL_ROUTE_TCL="$repo/tools/pnr_opt.tcl" \
-  PRE_DETAIL_ROUTE_TCL="$repo/tools/pnr_opt.tcl" \
   NUM_CORES="$cores" > "$out_dir/flow.log" 2>&1
 flow_status=$?
 flow_time=$((SECONDS - start))
