@@ -31,9 +31,11 @@ export SYNTH_HIERARCHICAL = 1
 # every second track of their die edge holds
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# the QR engine, about a million cells, placed denser so that the wires of
-# its front end and of the follower pair cycle stay short across its die
+# the QR engine, about a million cells, on a smaller die and placed denser,
+# so that its clock tree and the wires of its front end and of the follower
+# pair cycle stay short
 ifeq ($(DESIGN_NAME),slv_qr)
+export CORE_UTILIZATION = 55
 export PLACE_DENSITY = 0.65
 endif
 
