@@ -306,10 +306,9 @@ still runs from the level-2 sorter tag into level 1's PE-II, outside the new
 logic, and that of ``slv_soft`` (+2 ps) from the gain into the partial
 products of the LLR scaling. Before repair the soft-output unit's worst path
 grew from -249 to -348 ps, on the minima that now take slot 2. The row of
-``slv_host`` and the ``slv_stats`` figure of the layout table below were
-measured at commit afcfb3b, with the counter-hypotheses of
-the last two levels and the count of dropped quality records. Their speed
-builds were not run. The other rows were not synthesized again after that
+``slv_host`` was measured at commit afcfb3b, with the counter-hypotheses of
+the last two levels and the count of dropped quality records. Its speed
+build was not run. The other rows were not synthesized again after that
 change.
 
 The rows of ``slv_stats_acc`` and ``slv_lane_quality`` were measured at
@@ -338,10 +337,10 @@ drain slot, it had 46,463 cells and +81 ps, with its latest path in a complex
 update of the factorization (``chol_cu_ar_s1`` to ``chol_cu_ri_s2``). A change
 that does not touch these paths thus moves the estimate by 80 ps, so the
 margin of the unit is better read from the speed build (1,445 ps) and from
-its layout, whose paths from register to register close with 278 ps at WC
-(``make pnr``). Built for speed, the latest path runs
-from the beat counter of the drain (``irc_issue_q``) into the first product
-stage of the column unit. At commit ``baf4d0d`` the unit had 45,646 cells and
+the layout of the channel store that contains it, in which its paths from
+register to register close with 206 ps at WC (``make pnr``). Built for speed,
+the latest path runs from the beat counter of the drain (``irc_issue_q``) into
+the first product stage of the column unit. At commit ``baf4d0d`` the unit had 45,646 cells and
 +105 ps, and with the wider window and the packet's noise variance 45,951
 cells and +26 ps.
 
@@ -443,10 +442,10 @@ Open timing misses
 ``slv_top`` meets 2.713 ns at the slow corner by the layout estimate with 2.4
 ps to spare (``make synth NPROC=4`` at commit ``94bc625``). Its latest path,
 the hand-over from the main array of the QR engine in lane 1 to its tail array
-(see Results), is held whole by no laid-out sub-unit (see Not run), so the
-estimate is its only figure. ``slv_top`` has not been built with a higher
-effort or for speed, so its margin beyond the estimate is not known. No row of
-the table of size and setup slack misses by the layout estimate.
+(see Results), lies inside ``slv_qr``, which ``make pnr`` lays out whole (see
+Placement and routing). ``slv_top`` has not been built with a higher effort or
+for speed, so its margin beyond the estimate is not known. No row of the table
+of size and setup slack misses by the layout estimate.
 
 The real-valued QR engine alone meets the clock by the layout estimate with
 2 ps to spare, and its netlist before repair misses it by 640 ps. Built for
@@ -458,18 +457,12 @@ former complex engine the rotation step was the latest path of ``slv_qr`` and
 ``slv_lane``, and the figures of ``slv_lane`` in the tables above still show
 it (``qr_ctrl_q`` to ``qr_im_q``).
 
-The leader unit ``slv_qr_lead`` took its first-cycle flag and its pair index
-from the control of ``slv_qr``, and its layout missed setup at WC by 63 ps on
-the path from ``lead_first`` through the first micro-step to ``lead_t``, with
-0.30 of the period at each port. The pair cycles of a step follow its load or
-resolve back to back, so the unit now registers the load and shifts a one-hot
-pair index itself (commit ``0ce16c9``), and ``lead_first`` only gates the flip
-output. Its layout then closes at both corners (see Units above 40,000
-cells).
+.. the QR engine's layout result goes here
 
-The conversion of one row, ``slv_qr_conv_row``, misses setup at WC by
-1,002 ps in its layout, so ``make pnr`` fails on it (see Units above 40,000
-cells). The other units pass (see Layout results).
+.. the K-best search's layout result goes here
+
+The other eleven units of ``make pnr`` pass at both corners (see Layout
+results).
 
 Findings
 --------
@@ -496,16 +489,46 @@ Findings
 Placement and routing
 ---------------------
 
-Every unit under 40,000 cells is placed and routed whole by the stock
+Every block of ``slv_top`` is placed and routed whole by the stock
 OpenROAD-flow-scripts flow on the ASAP7 platform, starting from the netlist of
-synthesis. A larger unit is laid out by its own sub-units, each under that
-size, as described below. All units share ``syn/config.mk``, with the unit as
-``DESIGN_NAME``, and ``syn/constraints.sdc`` as it stands. The
-layout is timed at two corners, WC with the SS libraries and BC with the FF
-libraries, with propagated clocks and the parasitics extracted from the
-routed layout. Synthesis for layout keeps every register in its own polarity
-and keeps its inner stages for the equivalence check, and is otherwise the
-same as ``make synth``, which leaves ``rst_n`` untimed (see Constraints).
+synthesis, the blocks over 40,000 cells included. ``slv_lane`` contains only
+the instances of its five units and the wires between them, so the lane is
+laid out as those units: ``slv_qr``, ``slv_kbest``, ``slv_soft``,
+``slv_lane_quality`` and ``slv_lane_ctx``, which holds the context queue and
+the vector feed. The covariance unit ``slv_irc`` is laid out inside
+``slv_chan_store``, which contains it. ``slv_top`` itself keeps the reset
+synchronizer, the port-guard register ``top_port_en_q`` and the wires between
+units, and no layout holds them (see Paths between units).
+
+.. list-table:: Units of ``make pnr`` in the order of their runs
+   :header-rows: 1
+
+   * - Units
+     - Part of
+     - Run
+   * - ``slv_qr``, ``slv_kbest``
+     - lane
+     - one at a time, each on ``NPROC`` cores
+   * - ``slv_soft``, ``slv_lane_quality``, ``slv_lane_ctx``
+     - lane
+     - side by side, ``NPROC`` / ``NUM_CORES`` units at a time, each on
+       ``NUM_CORES`` cores
+   * - ``slv_host``, ``slv_timing``, ``slv_ingest``, ``slv_chan_store``,
+       ``slv_irc_store``, ``slv_dispatch``, ``slv_stats``, ``slv_output``
+     - ``slv_top``
+     - side by side with the three above
+
+The equivalence check of a unit takes at most two threads whatever its core
+count, because of its memory on the largest units. ``syn/check_layout.py``
+checks every unit once the last one ends (see Passing a layout).
+
+All units share ``syn/config.mk``, with the unit as ``DESIGN_NAME``, and
+``syn/constraints.sdc`` as it stands. The layout is timed at two corners, WC
+with the SS libraries and BC with the FF libraries, with propagated clocks
+and the parasitics extracted from the routed layout. Synthesis for layout
+keeps every register in its own polarity and keeps its inner stages for the
+equivalence check, and is otherwise the same as ``make synth``, which leaves
+``rst_n`` untimed (see Constraints).
 
 .. list-table:: Settings of ``syn/config.mk``
    :header-rows: 1
@@ -518,17 +541,16 @@ same as ``make synth``, which leaves ``rst_n`` untimed (see Constraints).
    * - Corners
      - ``WC`` and ``BC``, the macros' own libraries at both
    * - ``CORE_UTILIZATION``
-     - 45 %, 28 % for ``slv_qr_out`` and ``slv_qr_conv_row``, 25 % for
-       ``slv_dispatch``
+     - 45 %, 55 % for ``slv_qr``, 25 % for ``slv_dispatch``
    * - ``PLACE_DENSITY``
-     - 0.55
+     - 0.55, 0.65 for ``slv_qr``
    * - ``MACRO_PLACE_HALO``
      - 2 um by 2 um
    * - ``PLACE_PINS_ARGS``
      - pins on every track
    * - ``HOLD_SLACK_MARGIN``
-     - 10 ps for ``slv_chan_store`` and ``slv_stats_acc``, none for the
-       other units
+     - 10 ps for ``slv_chan_store`` and ``slv_stats``, none for the other
+       units
    * - ``POST_CTS_TCL``
      - ``syn/hold_repair.tcl``
    * - ``POST_FINAL_REPORT_TCL``
@@ -536,16 +558,16 @@ same as ``make synth``, which leaves ``rst_n`` untimed (see Constraints).
 
 ``slv_dispatch`` and ``slv_ingest`` have about 2,500 port bits, which is more
 than every second track of their die edge holds, so pins are placed on every
-track. ``slv_qr_out`` and ``slv_qr_conv_row`` have 7,606 and 4,066 port bits,
-which need a longer die edge than a core at 45 % gives. The stock hold repair
+track. The QR engine has about a million cells and is placed on a smaller
+core and denser than the other units, to keep its clock tree and the wires of
+its front end and of the follower pair cycle short. The stock hold repair
 stops after adding a fifth of the instance count in buffers, which leaves
 thousands of hold violations at BC. The hook after clock tree synthesis
 therefore repeats the repair before routing, in passes that each add at most
 one buffer per instance, up to three passes. ``slv_dispatch`` needs more hold
 buffers than it has cells, and its core at 25 % leaves room for them. The
-hold margin of ``slv_chan_store`` and ``slv_stats_acc`` covers the hold
-slack that detailed routing takes after the last repair (see Layout
-results).
+hold margin of ``slv_chan_store`` and ``slv_stats`` covers the hold slack
+that detailed routing takes after the last repair (see Layout results).
 
 Every port has its own minimum and maximum delay (see Constraints), so hold
 at the unit's edge is checked against the earliest arrival that a
@@ -577,270 +599,53 @@ via left on the pin column. The copy is made at run time and is not kept in the 
 copy fails the run if the abstract does not have exactly one M4 obstruction
 to extend.
 
-Units above 40,000 cells
-~~~~~~~~~~~~~~~~~~~~~~~~
+Paths between units
+~~~~~~~~~~~~~~~~~~~
 
-``slv_output`` synthesizes to 40,105 cells for layout. It is only just over
-the limit, so it is laid out whole.
+A unit holds every path that starts and ends inside it, so the pair cycles
+of the QR engine, the levels of the K-best search, the dividers of the
+statistics unit and the factorization of the covariance unit are each timed
+whole in one layout. A path that crosses the ports of a unit is timed in that
+unit only up to its ports, against the port delays of
+``syn/constraints.sdc``. No layout holds these paths whole:
 
-The covariance unit ``slv_irc`` (44,712 cells for layout) and the channel
-store that contains it (60,375 cells) are laid out whole as well, and both
-pass (see Covariance unit and whitening store).
+- the reset tree from the synchronizer in ``slv_top`` to the ``rst_n`` ports
+  of the units, which each unit times as an input that arrives 32 to 814 ps
+  after the clock edge
+- the wires between units at the top level
+- the path from the outputs of the QR engine through ``slv_lane_ctx`` into
+  the K-best search, which ``slv_qr``, ``slv_lane_ctx`` and ``slv_kbest``
+  each time only against their own port budgets
 
-.. list-table:: Sub-units laid out in place of a large unit
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Laid out as
-     - Deepest paths held
-   * - ``slv_lane``
-     - 718,674
-     - ``slv_kbest_root``, ``slv_ped_sort``, ``slv_kbest_compl``,
-       ``slv_kbest_alt``, ``slv_kbest_rank``, ``slv_lane_quality``,
-       ``slv_soft_gain``
-     - PED and residual multiply-add of the first-child stage, the
-       multiply-add that updates the residuals of the rows below, the
-       sorter, the completion residual, the counter-hypotheses of the last
-       two levels, the interference update of the ranked paths, the signal
-       squares of the quality estimate, the gain mantissa
-   * - ``slv_stats``
-     - 55,536
-     - ``slv_stats_acc``, ``slv_stats_form``, ``slv_stats_div``,
-       ``slv_stats_page``
-     - lane select and energy sums ahead of the register-file macros, the
-       SINR and EVM dividers, the host read path
-   * - ``slv_qr``
-     - 1,075,063
-     - ``slv_qr_lead``, ``slv_qr_col``, ``slv_qr_front``, ``slv_qr_out``,
-       ``slv_qr_conv_row``
-     - the leader pair cycle, the follower pair cycle, the dot products and
-       row update of the front end, the conversion of the finished rows to
-       the output, and in part the conversion of the resolve cycle
-
-The root holds a first-child stage (``slv_kbest_pe2`` with
-``slv_kbest_residual``) for the widest column and the residual update of all
-seven rows below it, and every K-best level repeats the same two circuits for
-fewer rows. Its deepest path (36 cells, ``rt_dsel_sym_q`` to ``rt_dupd_c_q``)
-is that update. With the PED sorter, the completion stage and the quality
-unit, whose square of a diagonal product runs through 46 cells, the chosen
-sub-units hold the deepest arithmetic of the K-best search and of the
-quality estimate. In the statistics unit the accumulator holds the lane and
-position select and the sum of two levels' energies that feed the
-register-file macros (44 cells), the formatter holds both dividers (46 cells
-for one quotient bit, from the step decode through the operand select and the
-subtraction into ``div_trial_q``), and the page holds the host read multiplexer, which
-is the latest path of ``slv_stats`` from port to port. Together the three
-hold all of ``slv_stats`` but its set control and per-set counts. The divider
-``slv_stats_div`` is also laid out alone, so that its step is timed between
-its own registers.
-
-The counter-hypotheses of the last two levels and the third candidate lane
-added two modules to the K-best search, which are laid out whole.
-``slv_kbest_alt`` forms the counter-hypotheses of columns 0 and 1 (latest path
-24 cells, ``al_c0_mod_q`` to ``al_c0_a0_q``), and ``slv_kbest_rank`` holds
-the ranked paths of levels 4 to 7 and their interference update (39 cells,
-``rk_path_s1`` to ``rk_c_s2``).
-
-Each follower array ``slv_qr_cols`` keeps the group table and the row
-control, and holds its followers in one ``slv_qr_col``, in which they are
-loops over arrays. A follower's group partners are in its own column, so one
-column holds the whole follower pair cycle, and ``slv_qr_col`` is laid out at
-that reduced size. Its defaults are one column of the main array (``COLS``
-1), with eight followers and partner selects over eight rows, and without
-the next-state output. The arrays set 12 columns and turn that output on
-(``NEXT_OUT``), because the main array hands rows 5 to 7 to the tail array as
-its next state. A main-array column has 75,261 cells for layout. A column of
-the tail array (three followers, 19,829 cells) was laid out as well, at
-commit ``5a5fb81``, when an instance per column held the same logic with the
-tail array's shape as its default.
-
-Each conversion unit ``slv_qr_conv`` keeps its group table registers and the
-member and zero gating, and forms every row in one ``slv_qr_conv_row``. The
-row module reads the rows counted from its own row, so one module serves
-every row of an array. It has 7,352 cells for layout and no register, and
-its 4,066 port bits need the utilization of the output unit.
-
-The leader unit ``slv_qr_lead``, the follower column ``slv_qr_col`` and the
-front end ``slv_qr_front``, with 54,471, 75,261 and 63,529 cells for layout,
-are over the limit and are laid out whole, as ``slv_kbest_level`` was,
-because each holds one of the engine's deepest paths and no smaller module
-contains it. The output unit ``slv_qr_out`` (20,351 cells) has 7,606 port
-bits, more than the die edge of a core at 45 % holds with a pin on every
-track, so ``syn/config.mk`` sets its ``CORE_UTILIZATION`` to 28 %, and that of
-``slv_qr_conv_row`` as well.
-
-The ports of a sub-unit get the delays of ``syn/constraints.sdc`` like those
-of any unit, 0.30 of the period on each side. Most ports of the leader unit
-face logic of the same cycle rather than a register, so a path through them
-gets less time in the sub-unit than in the engine, and the worst slack of its
-layout is that of a path from input to output. The hook
-``syn/layout_report.tcl`` therefore also writes ``6_path_groups.rpt`` with the
-worst setup slack of each path group at each corner. A sub-unit holds its
-paths from register to register whole.
-
-.. list-table:: Worst setup slack at WC by path group (ps), ``make pnr``
-   :header-rows: 1
-
-   * - Sub-unit
-     - Register to register
-     - Input to register
-     - Register to output
-     - Input to output
-   * - ``slv_qr_lead``
-     - +131
-     - +665
-     - +179
-     - +195
-   * - ``slv_qr_col``
-     - +115
-     - +45
-     - +1,202
-     - none
-   * - ``slv_qr_front``
-     - +249
-     - +77
-     - +260
-     - none
-   * - ``slv_qr_out``
-     - +2,099
-     - +87
-     - +1,452
-     - none
-   * - ``slv_qr_conv_row``
-     - none
-     - none
-     - none
-     - -1,002
-
-.. list-table:: Paths held by the QR engine's sub-units
-   :header-rows: 1
-
-   * - Sub-unit
-     - Held whole
-     - Held in part
-   * - ``slv_qr_lead``
-     - the leader pair cycle, with the routing of the loaded rows in cycle 1
-       (``route_hit_q`` and ``lead_loaded_q`` to ``lead_val_q``)
-     - t, s and the flips from its registers up to the partner selects of
-       the array
-   * - ``slv_qr_col``
-     - the follower pair cycle of a main-array column, from ``col_pair_q``
-       through both micro-steps, the partner selects of the column and the
-       compensation of the resolve cycle back to ``col_pair_q``
-     - the row control of ``slv_qr_cols`` (shift selects, table fields,
-       directions and flips), which the column takes at its ports, and the
-       next state that the main array hands to the tail array, which the
-       laid-out column does not export
-   * - ``slv_qr_front``
-     - the dot products and the row update (``front_dot_q`` to
-       ``front_e_q``), and the input stage from ``qr_in_valid`` to
-       ``front_dot_q``
-     - the values handed to the leader units (``front_lead``)
-   * - ``slv_qr_out``
-     - the conversion of the tail array's rows to ``qr_out_r`` and
-       ``qr_out_z``, whose input is the registers of the tail array
-     - none
-   * - ``slv_qr_conv_row``
-     - none
-     - the conversion of one row in the resolve cycle, from the followers'
-       pairs to the value for the leader unit's row register, with 0.40 of
-       the period from input to output
-
-The leader pair cycle, which the delay estimates of the Sorted QR engine
-chapter put at 2,950 ps and at 3,130 ps in cycle 1, closes in the layout of
-``slv_qr_lead`` with 131 ps of setup slack at WC. The follower pair cycle
-closes in the layout of ``slv_qr_col`` with 115 ps from register to register
-and 45 ps from the shift selects of the first micro-step
-(``col_first_select``), which the column takes at 0.30 of the period. In the
-engine the selects are decoded in ``slv_qr_cols`` from the control registers
-of ``slv_qr``.
-
-Four paths of the QR engine and two of the lane are not held whole by a
-laid-out sub-unit that passes.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Path
-     - Module and size
-     - Reason
-   * - follower pair cycle through t, from the leader unit's registers
-       through its first micro-step and t into the second micro-step of the
-       followers
-     - ``slv_qr``, with ``slv_qr_lead`` and ``slv_qr_col`` on either side
-     - Each layout holds its part against a port delay of 0.30 of the
-       period. t reaches the leader unit's outputs with 179 ps to spare, and
-       the delay estimates of the Sorted QR engine chapter put it in the
-       middle of the cycle.
-   * - main array into the tail array, ``cols_next`` of rows 5 to 7 of the
-       main array into the load of the tail array
-     - ``slv_qr``, 1,075,063 cells
-     - The path leaves one follower array at ``cols_next`` and ends at the
-       registers of the other. On the RTL with one module per follower the
-       layout estimate of ``slv_qr`` gave it +16 ps.
-   * - conversion of the resolve cycle, the main state through
-       ``slv_qr_conv`` into the row registers of the leader unit
-       (``lead_row_q``)
-     - ``slv_qr_conv_row``, 7,352 cells and no register
-     - The path runs in one cycle from the registers of the follower array
-       to those of the leader unit, and no module smaller than the engine
-       holds both. Laid out alone the row gets 0.40 of the period from input
-       to output and misses it at WC by 1,002 ps (``row_place[6]`` to
-       ``row_value[26]``, ``make pnr PNR_UNITS=slv_qr_conv_row``).
-   * - control of the engine into the follower arrays (``qr_main_pair_q``,
-       ``qr_main_idx_q`` and ``qr_main_first_q``)
-     - ``slv_qr``
-     - The control registers are in ``slv_qr`` itself, and the select
-       decode and the row control are in ``slv_qr_cols``. The column sees
-       their results at its ports at 0.30 of the period. ``qr_main_pair_q``
-       starts the latest path of ``slv_qr`` by the layout estimate (+49 ps).
-   * - head slot read and next residual of a level, ``ps_tag_q`` to
-       ``lv_nxtb_q`` (33 to 35 cells)
-     - ``slv_kbest_level``, 60,875 cells at its default ``LEVEL`` of 6 and
-       56,215 at ``LEVEL`` 2
-     - A smaller ``LEVEL`` removes only update rows. The bulk is the ten
-       parent slots of each bank, whose number is not a parameter.
-   * - gain product of the LLRs, ``soft_gain_s1`` to ``soft_pp_lo_s2``
-       (37 cells)
-     - ``slv_soft_llr``, 45,847 cells
-     - The LLR count is fixed by the include file and is not a parameter.
-
-A level or an LLR stage at reduced size needs a parameter for its slot or
-LLR count in the RTL. ``slv_kbest_level`` and ``slv_soft_llr`` were also laid
-out whole, past the limit, to check these two paths. Their figures are given
-separately below and are not part of ``make pnr``. ``slv_qr_lead`` and
-``slv_qr_front`` are past the limit as well, but they are default units of
-``make pnr``.
+The part of the last path in ``slv_lane_ctx`` runs from input to output and
+is the worst setup path of that unit at WC (``qr_out_valid`` to
+``kb_in_z[64]``, +589 ps). The port delays are therefore the budget that a layout of the lane or of
+``slv_top`` would have to meet (see Constraints).
 
 Covariance unit and whitening store
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The covariance unit ``slv_irc`` is laid out whole, so it holds all of its own
-paths, and its sub-units ``slv_irc_chol``, ``slv_irc_rsqrt`` and
-``slv_irc_wcol`` are not laid out alone. Its worst setup path at WC runs from
-the channel TUSER to the clear enable of the whitening store
-(``irc_in_user[12]`` to ``ws_clr_en``, +104 ps), through the hold buffers at
-the input, and its worst path from register to register runs from the beat
-counter of the drain into the column unit (``irc_issue_q[0]`` to
-``u_wcol.g_row[3].g_elem[2].g_lower.wcol_ii_s1[29]``, +278 ps).
-
-Inside the channel store the unit's inputs come after the admission logic, and
-the worst setup slack at WC of ``slv_chan_store`` (+81 ps) is on that kind of
-path, from ``s_ch_tuser[12]`` to ``cs_ws_clr_en``. Its worst path from
-register to register runs from the beat counter of the drain into the column
-unit of the covariance unit (``u_irc.irc_issue_q[1]`` to
+The covariance unit ``slv_irc`` is laid out inside the channel store, so the
+layout of ``slv_chan_store`` holds all of its paths, and its sub-units
+``slv_irc_chol``, ``slv_irc_rsqrt`` and ``slv_irc_wcol`` are not laid out
+alone. The unit's inputs come after the admission logic of the channel store.
+The worst setup slack at WC of ``slv_chan_store`` (+81 ps) is on a path from
+the channel TUSER through the hold buffers at the input and the covariance
+unit to the clear enable of the whitening store (``s_ch_tuser[12]`` to
+``cs_ws_clr_en``). Its worst path from register to register runs from the
+beat counter of the drain into the column unit of the covariance unit
+(``u_irc.irc_issue_q[1]`` to
 ``u_irc.u_wcol.g_row[3].g_elem[2].wcol_rr_s1[29]``, +206 ps).
 
 The channel store repairs hold with a margin of 10 ps. Detailed routing
 takes about 6 ps of hold slack after the last repair, and without the margin
 a path between two registers of the column unit misses hold at BC by 5.7 ps.
-With it the hold slack at BC is 4.6 ps, on the path from the write data register ``cs_wr_data_s1[14]`` to the data pin
-``wd_in[14]`` of the macro ``g_macro[15].u_ram.g_macro.u_macro``. The macro
-asks for 50 ps of hold time on top of the clock uncertainty, so its data pins
-need the longest delay for hold in the unit. The repair after clock tree
-synthesis needs the hook of ``syn/hold_repair.tcl`` for 4,188 of its
-endpoints.
+With it the hold slack at BC is 4.6 ps, on the path from the write data
+register ``cs_wr_data_s1[14]`` to the data pin ``wd_in[14]`` of the macro
+``g_macro[15].u_ram.g_macro.u_macro``. The macro asks for 50 ps of hold time
+on top of the clock uncertainty, so its data pins need the longest delay for
+hold in the unit. The repair after clock tree synthesis needs the hook of
+``syn/hold_repair.tcl`` for 4,188 of its endpoints.
 
 The whitening store ``slv_irc_store`` holds a 266-bit entry per PRB in two
 banks, each split by PRB into two halves of 256 entries and each entry into
@@ -891,15 +696,15 @@ as pins without timing rather than as tied pins. Each check at each corner
 is one query that returns one path for every pin that has one.
 
 A false path from ``rst_n`` to four of the five driven asynchronous pins of
-``slv_stats_div`` fails the check (recovery and removal timed at 1 of 5 pins
-at both corners), although the worst recovery and removal slack stay at
-+1,747 ps and +60 ps at WC. A case analysis that holds ``rst_n`` high fails
+the divider ``slv_stats_div``, laid out alone at commit ``2e3fd06``, fails the
+check (recovery and removal timed at 1 of 5 pins at both corners), although
+the worst recovery and removal slack stay at +1,747 ps and +60 ps at WC. A case analysis that holds ``rst_n`` high fails
 ``slv_timing`` in the same way (0 of 526). Each was added to the constraints
 of a copy of the routed flow.
 
 .. code-block:: sh
 
-   make pnr BUILD=/work/build NUM_CORES=4
+   make pnr BUILD=/work/build NUM_CORES=2
    make pnr PNR_UNITS=slv_timing BUILD=/work/build
 
 Each unit is laid out in ``$(BUILD)/pnr/<unit>``. The variables and the files
@@ -908,12 +713,26 @@ of a run are listed in ``tools/README.rst``.
 Layout results
 ~~~~~~~~~~~~~~
 
+The eleven units other than ``slv_qr`` and ``slv_kbest`` were laid out at
+commit ``522c42b`` in one call:
+
+.. code-block:: sh
+
+   make pnr BUILD=/work/build/final NUM_CORES=2 NPROC=2 \
+     PNR_UNITS="slv_chan_store slv_stats slv_soft slv_host slv_output slv_ingest \
+     slv_lane_quality slv_lane_ctx slv_irc_store slv_dispatch slv_timing"
+
+With ``NPROC`` equal to ``NUM_CORES`` one unit ran at a time, on two cores.
+The run times of the units add up to 2,525 s. No step of the layout flow
+took more than 1.9 GB of memory, the most being the detailed routing of
+``slv_chan_store``.
+
+.. the layout run of slv_qr and slv_kbest goes here
+
 Cells and area are those of the routed layout, with the hold buffers and tap
 cells and without the fill. Utilization is that area over the core area.
-Slacks are in ps. Every unit was laid out at commit ``2e3fd06`` by ``make pnr
-NUM_CORES=3``, in two calls side by side that each took a part of
-``PNR_UNITS`` and wrote to the same ``PNR_DIR``. The calls took 20 min 53 s
-and 21 min 11 s, with at most 2.0 GB of memory each.
+Hold buffers are the ``hold`` instances left in the routed netlist. Slacks
+are in ps.
 
 .. list-table:: Size after routing
    :header-rows: 1
@@ -924,18 +743,18 @@ and 21 min 11 s, with at most 2.0 GB of memory each.
      - Hold buffers
      - Area (um²)
      - Utilization
-   * - ``slv_dispatch``
-     - 3,948
-     - 12,578
-     - 7,145
-     - 1,241
-     - 57 %
-   * - ``slv_timing``
-     - 3,996
-     - 8,168
-     - 3,244
-     - 998
-     - 67 %
+   * - ``slv_qr``
+     - .. the QR engine's layout result goes here
+     -
+     -
+     -
+     -
+   * - ``slv_kbest``
+     - .. the K-best search's layout result goes here
+     -
+     -
+     -
+     -
    * - ``slv_host``
      - 25,495
      - 47,110
@@ -948,126 +767,64 @@ and 21 min 11 s, with at most 2.0 GB of memory each.
      - 28,012
      - 55,863
      - 48 %
-   * - ``slv_ingest``
-     - 24,762
-     - 42,551
-     - 12,126
-     - 4,953
-     - 65 %
    * - ``slv_output``
      - 40,105
      - 85,723
      - 38,769
      - 10,013
      - 73 %
-   * - ``slv_kbest_root``
-     - 26,465
-     - 44,835
-     - 13,128
-     - 4,891
+   * - ``slv_stats``
+     - 58,452
+     - 123,253
+     - 55,259
+     - 15,362
+     - 72 %
+   * - ``slv_ingest``
+     - 24,762
+     - 42,551
+     - 12,126
+     - 4,953
      - 65 %
-   * - ``slv_ped_sort``
-     - 2,370
-     - 3,384
-     - 462
-     - 344
-     - 58 %
-   * - ``slv_kbest_compl``
-     - 5,303
-     - 11,011
-     - 3,734
-     - 1,152
-     - 74 %
-   * - ``slv_kbest_alt``
-     - 20,420
-     - 42,041
-     - 17,465
-     - 4,870
-     - 71 %
-   * - ``slv_kbest_rank``
-     - 4,218
-     - 10,179
-     - 4,333
-     - 1,022
-     - 81 %
-   * - ``slv_soft_gain``
-     - 1,306
-     - 1,684
-     - 151
-     - 186
-     - 53 %
+   * - ``slv_soft``
+     - 69,246
+     - 92,784
+     - 13,925
+     - 10,171
+     - 55 %
    * - ``slv_lane_quality``
      - 35,506
      - 69,332
      - 28,268
      - 7,885
      - 71 %
-   * - ``slv_stats_acc``
-     - 12,025
-     - 36,754
-     - 20,147
-     - 4,791
-     - 88 %
-   * - ``slv_stats_form``
-     - 5,525
-     - 9,253
-     - 1,695
-     - 913
-     - 65 %
-   * - ``slv_stats_div``
-     - 1,869
-     - 3,031
-     - 795
-     - 294
-     - 64 %
-   * - ``slv_stats_page``
-     - 30,969
-     - 63,026
-     - 27,733
-     - 7,380
-     - 67 %
-   * - ``slv_qr_lead``
-     - 54,471
-     - 61,458
-     - 2,298
-     - 6,052
-     - 50 %
-   * - ``slv_qr_front``
-     - 63,529
-     - 87,758
-     - 12,990
-     - 9,227
-     - 58 %
-   * - ``slv_qr_out``
-     - 20,351
-     - 40,921
-     - 11,175
-     - 3,981
-     - 47 %
-   * - ``slv_qr_col``
-     - 75,261
-     - 95,743
-     - 3,877
-     - 9,397
-     - 57 %
-   * - ``slv_qr_conv_row``
-     - 7,352
-     - 12,413
-     - 0
-     - 1,074
-     - 43 %
-   * - ``slv_irc``
-     - 44,712
-     - 61,639
-     - 11,019
-     - 7,059
-     - 56 %
+   * - ``slv_lane_ctx``
+     - 3,737
+     - 9,826
+     - 4,675
+     - 1,018
+     - 86 %
    * - ``slv_irc_store``
      - 3,407
      - 17,172
      - 4,815
      - 23,581
      - 47 %
+   * - ``slv_dispatch``
+     - 3,948
+     - 12,578
+     - 7,145
+     - 1,241
+     - 57 %
+   * - ``slv_timing``
+     - 3,996
+     - 8,168
+     - 3,244
+     - 998
+     - 67 %
+
+The repairs of ``slv_chan_store``, ``slv_host`` and ``slv_soft`` report
+28,699, 15,641 and 14,051 inserted hold buffers, more than their routed
+netlists keep. In the other units the two counts are equal.
 
 .. list-table:: Worst slack, routing and equivalence
    :header-rows: 1
@@ -1083,28 +840,28 @@ and 21 min 11 s, with at most 2.0 GB of memory each.
      - Run time (s)
      - Commit
      - Target
-   * - ``slv_dispatch``
-     - +194
-     - +52
-     - +635
-     - +0.3
-     - 13,390
-     - 0
-     - equivalent
-     - 52
-     - ``2e3fd06``
-     - ``make pnr``
-   * - ``slv_timing``
-     - +635
-     - +69
-     - +842
-     - +7
-     - 7,893
-     - 0
-     - equivalent
-     - 42
-     - ``2e3fd06``
-     - ``make pnr``
+   * - ``slv_qr``
+     - .. the QR engine's layout result goes here
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``slv_kbest``
+     - .. the K-best search's layout result goes here
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
    * - ``slv_host``
      - +165
      - +66
@@ -1113,8 +870,8 @@ and 21 min 11 s, with at most 2.0 GB of memory each.
      - 46,421
      - 0
      - equivalent
-     - 70
-     - ``2e3fd06``
+     - 183
+     - ``522c42b``
      - ``make pnr``
    * - ``slv_chan_store``
      - +81
@@ -1124,19 +881,8 @@ and 21 min 11 s, with at most 2.0 GB of memory each.
      - 106,941
      - 0
      - equivalent
-     - 286
-     - ``2e3fd06``
-     - ``make pnr``
-   * - ``slv_ingest``
-     - +126
-     - +68
-     - +602
-     - +4
-     - 48,141
-     - 0
-     - equivalent
-     - 73
-     - ``2e3fd06``
+     - 582
+     - ``522c42b``
      - ``make pnr``
    * - ``slv_output``
      - +372
@@ -1146,74 +892,41 @@ and 21 min 11 s, with at most 2.0 GB of memory each.
      - 85,220
      - 0
      - equivalent
-     - 134
-     - ``2e3fd06``
+     - 218
+     - ``522c42b``
      - ``make pnr``
-   * - ``slv_kbest_root``
-     - +136
-     - +65
-     - +723
-     - +5
-     - 47,129
+   * - ``slv_stats``
+     - +43
+     - +72
+     - +619
+     - +8
+     - 123,845
      - 0
      - equivalent
-     - 105
-     - ``2e3fd06``
+     - 556
+     - ``522c42b``
      - ``make pnr``
-   * - ``slv_ped_sort``
-     - +143
-     - +58
-     - +1,039
-     - +7
-     - 3,315
-     - 0
-     - equivalent
-     - 31
-     - ``2e3fd06``
-     - ``make pnr``
-   * - ``slv_kbest_compl``
-     - +299
-     - +66
-     - +1,100
-     - +5
-     - 12,710
-     - 0
-     - equivalent
-     - 55
-     - ``2e3fd06``
-     - ``make pnr``
-   * - ``slv_kbest_alt``
-     - +305
+   * - ``slv_ingest``
+     - +126
      - +68
-     - +836
-     - +6
-     - 43,208
+     - +602
+     - +4
+     - 48,141
      - 0
      - equivalent
-     - 85
-     - ``2e3fd06``
+     - 144
+     - ``522c42b``
      - ``make pnr``
-   * - ``slv_kbest_rank``
-     - +913
-     - +68
-     - +1,512
-     - +6
-     - 10,956
+   * - ``slv_soft``
+     - +346
+     - +64
+     - +1,142
+     - +5
+     - 98,579
      - 0
      - equivalent
-     - 50
-     - ``2e3fd06``
-     - ``make pnr``
-   * - ``slv_soft_gain``
-     - +249
-     - +57
-     - +1,073
-     - +7
-     - 1,841
-     - 0
-     - equivalent
-     - 39
-     - ``2e3fd06``
+     - 343
+     - ``522c42b``
      - ``make pnr``
    * - ``slv_lane_quality``
      - +266
@@ -1223,118 +936,19 @@ and 21 min 11 s, with at most 2.0 GB of memory each.
      - 72,568
      - 0
      - equivalent
-     - 118
-     - ``2e3fd06``
+     - 163
+     - ``522c42b``
      - ``make pnr``
-   * - ``slv_stats_acc``
-     - +93
-     - +34
-     - +1,246
-     - +9
-     - 38,097
-     - 0
-     - equivalent
-     - 112
-     - ``2e3fd06``
-     - ``make pnr``
-   * - ``slv_stats_form``
-     - +346
-     - +70
-     - +780
-     - +7
-     - 10,504
-     - 0
-     - equivalent
-     - 48
-     - ``2e3fd06``
-     - ``make pnr``
-   * - ``slv_stats_div``
-     - +253
-     - +59
-     - +1,489
+   * - ``slv_lane_ctx``
+     - +589
+     - +71
+     - +815
      - +8
-     - 3,040
+     - 10,173
      - 0
      - equivalent
-     - 40
-     - ``2e3fd06``
-     - ``make pnr``
-   * - ``slv_stats_page``
-     - +242
-     - +69
-     - +656
-     - +6
-     - 61,535
-     - 0
-     - equivalent
-     - 70
-     - ``2e3fd06``
-     - ``make pnr``
-   * - ``slv_qr_lead``
-     - +131
-     - +73
-     - +633
-     - +6
-     - 68,257
-     - 0
-     - equivalent
-     - 197
-     - ``2e3fd06``
-     - ``make pnr``
-   * - ``slv_qr_front``
-     - +77
-     - +67
-     - +1,012
-     - +0.8
-     - 96,334
-     - 0
-     - equivalent
-     - 216
-     - ``2e3fd06``
-     - ``make pnr``
-   * - ``slv_qr_out``
-     - +87
-     - +75
-     - +999
-     - +8
-     - 47,823
-     - 0
-     - equivalent
-     - 87
-     - ``2e3fd06``
-     - ``make pnr``
-   * - ``slv_qr_col``
-     - +45
-     - +98
-     - +961
-     - +14
-     - 99,434
-     - 0
-     - equivalent
-     - 306
-     - ``2e3fd06``
-     - ``make pnr``
-   * - ``slv_qr_conv_row``
-     - -1,002
-     - +148
-     - +39
-     - +46
-     - 16,306
-     - 0
-     - equivalent
-     - 60
-     - ``2e3fd06``
-     - ``make pnr``, misses setup at WC
-   * - ``slv_irc``
-     - +104
-     - +69
-     - +594
-     - +6
-     - 66,300
-     - 0
-     - equivalent
-     - 174
-     - ``2e3fd06``
+     - 74
+     - ``522c42b``
      - ``make pnr``
    * - ``slv_irc_store``
      - +846
@@ -1344,14 +958,35 @@ and 21 min 11 s, with at most 2.0 GB of memory each.
      - 11,950
      - 0
      - equivalent
-     - 61
-     - ``2e3fd06``
+     - 108
+     - ``522c42b``
+     - ``make pnr``
+   * - ``slv_dispatch``
+     - +194
+     - +52
+     - +635
+     - +0.3
+     - 13,390
+     - 0
+     - equivalent
+     - 77
+     - ``522c42b``
+     - ``make pnr``
+   * - ``slv_timing``
+     - +635
+     - +69
+     - +842
+     - +7
+     - 7,893
+     - 0
+     - equivalent
+     - 77
+     - ``522c42b``
      - ``make pnr``
 
-The run time is that of the whole target for one unit, with synthesis, the
-layout and the equivalence check. Twenty-three units pass.
-``slv_qr_conv_row`` misses setup at WC by 1,002 ps, so ``make pnr`` fails.
-Every unit is routed without a DRC violation and is equivalent to its RTL.
+The run time is that of synthesis, the layout and the equivalence check of
+the unit, as its ``run.txt`` records them. All eleven units pass. Every unit
+is routed without a DRC violation and is equivalent to its RTL.
 
 ``slv_dispatch`` passes the 512 bits of the received vectors from
 ``ing_tile_y`` to ``dsp_lane_y`` without a register, and registers the 512
@@ -1362,12 +997,13 @@ is full before the repair ends, so the core of this unit is sized at 25 %.
 Its worst hold path at BC is one of the vector bits (``ing_tile_y[432]`` to
 ``dsp_lane_y[432]``, +0.3 ps).
 
-The worst hold path of ``slv_stats_acc`` at BC runs between two registers of
-the accumulator (``ac_u1_sig0_q[39]`` to ``ac_u2_sig_q[39]``, +8.6 ps).
-Detailed routing takes slack from its short register paths after the last
-repair, as in the channel store, and without the hold margin of 10 ps the
-path from ``ac_u2_base_q[131]`` back to its own data pin misses hold at BC by
-0.6 ps.
+The statistics unit contains the accumulator, whose short register paths
+lose hold slack in detailed routing after the last repair, as in the channel
+store, so the unit is repaired with the hold margin of 10 ps. Its worst hold
+path at BC runs from ``u_acc.ac_u2_base_q[95]`` back to its own data pin
+(+7.7 ps). The unit has not been laid out without the margin. Its worst setup
+slack at WC, +42.8 ps, is the smallest of the eleven units, on a path of the
+accumulator from ``u_acc.ac_u1_sig0_q[0]`` to ``u_acc.ac_u2_sig_q[39]``.
 
 .. list-table:: Asynchronous pins and their worst recovery and removal slack (ps)
    :header-rows: 1
@@ -1379,20 +1015,20 @@ path from ``ac_u2_base_q[131]`` back to its own data pin misses hold at BC by
      - WC removal
      - BC recovery
      - BC removal
-   * - ``slv_dispatch``
-     - 46
-     - 46
-     - +1,526
-     - +109
-     - +1,705
-     - +33
-   * - ``slv_timing``
-     - 526
-     - 526
-     - +1,402
-     - +89
-     - +1,640
-     - +25
+   * - ``slv_qr``
+     - .. the QR engine's layout result goes here
+     -
+     -
+     -
+     -
+     -
+   * - ``slv_kbest``
+     - .. the K-best search's layout result goes here
+     -
+     -
+     -
+     -
+     -
    * - ``slv_host``
      - 4,870
      - 4,870
@@ -1407,13 +1043,6 @@ path from ``ac_u2_base_q[131]`` back to its own data pin misses hold at BC by
      - +266
      - +1,540
      - +101
-   * - ``slv_ingest``
-     - 743
-     - 743
-     - +1,271
-     - +125
-     - +1,575
-     - +38
    * - ``slv_output``
      - 132
      - 132
@@ -1421,48 +1050,27 @@ path from ``ac_u2_base_q[131]`` back to its own data pin misses hold at BC by
      - +130
      - +1,473
      - +47
-   * - ``slv_kbest_root``
-     - 13
-     - 13
-     - +1,640
-     - +143
-     - +1,760
-     - +49
-   * - ``slv_ped_sort``
-     - 10
-     - 10
-     - +1,728
-     - +68
-     - +1,795
-     - +21
-   * - ``slv_kbest_compl``
-     - 4
-     - 4
-     - +1,690
-     - +106
-     - +1,779
-     - +31
-   * - ``slv_kbest_alt``
-     - 14
-     - 14
-     - +1,665
-     - +113
-     - +1,772
-     - +25
-   * - ``slv_kbest_rank``
-     - 3
-     - 3
-     - +1,725
-     - +70
-     - +1,796
-     - +13
-   * - ``slv_soft_gain``
-     - 0
-     - 0
-     - none
-     - none
-     - none
-     - none
+   * - ``slv_stats``
+     - 1,547
+     - 1,547
+     - +1,292
+     - +190
+     - +1,588
+     - +65
+   * - ``slv_ingest``
+     - 743
+     - 743
+     - +1,271
+     - +125
+     - +1,575
+     - +38
+   * - ``slv_soft``
+     - 426
+     - 426
+     - +1,459
+     - +221
+     - +1,673
+     - +83
    * - ``slv_lane_quality``
      - 29
      - 29
@@ -1470,76 +1078,13 @@ path from ``ac_u2_base_q[131]`` back to its own data pin misses hold at BC by
      - +107
      - +1,632
      - +27
-   * - ``slv_stats_acc``
-     - 139
-     - 139
-     - +1,508
-     - +116
-     - +1,689
-     - +43
-   * - ``slv_stats_form``
-     - 18
-     - 18
-     - +1,692
-     - +91
-     - +1,779
-     - +27
-   * - ``slv_stats_div``
-     - 5
-     - 5
-     - +1,747
-     - +59
-     - +1,800
-     - +15
-   * - ``slv_stats_page``
-     - 97
-     - 97
-     - +1,335
-     - +161
-     - +1,612
-     - +54
-   * - ``slv_qr_lead``
-     - 19
-     - 19
-     - +1,527
-     - +172
-     - +1,708
-     - +59
-   * - ``slv_qr_front``
-     - 45
-     - 45
-     - +1,395
-     - +146
-     - +1,638
-     - +47
-   * - ``slv_qr_out``
-     - 1,177
-     - 1,177
-     - +1,487
-     - +128
-     - +1,677
-     - +39
-   * - ``slv_qr_col``
-     - 0
-     - 0
-     - none
-     - none
-     - none
-     - none
-   * - ``slv_qr_conv_row``
-     - 0
-     - 0
-     - none
-     - none
-     - none
-     - none
-   * - ``slv_irc``
-     - 85
-     - 85
-     - +1,209
-     - +193
-     - +1,542
-     - +69
+   * - ``slv_lane_ctx``
+     - 21
+     - 21
+     - +1,690
+     - +97
+     - +1,778
+     - +34
    * - ``slv_irc_store``
      - 547
      - 547
@@ -1547,95 +1092,55 @@ path from ``ac_u2_base_q[131]`` back to its own data pin misses hold at BC by
      - +192
      - +1,494
      - +85
+   * - ``slv_dispatch``
+     - 46
+     - 46
+     - +1,526
+     - +109
+     - +1,705
+     - +33
+   * - ``slv_timing``
+     - 526
+     - 526
+     - +1,402
+     - +89
+     - +1,640
+     - +25
 
 The figures come from ``6_layout_check.rpt`` of each unit, and every driven
 pin has a recovery and a removal path at both corners. Each register with an
 asynchronous clear is a ``DFFASRHQNx1_ASAP7_75t_R``, whose unused set or
 clear pin a tie cell holds high, so half of the asynchronous pins are tied.
-``slv_soft_gain``, ``slv_qr_col`` and ``slv_qr_conv_row`` have no register
-with an asynchronous clear. The worst removal path of ``slv_timing`` at BC
-(+24.8 ps) runs from ``rst_n`` through the hold buffers that the repair put
-at the port and the unit's reset tree to the set pin of
-``tm_sym_next_q[2]``. It is also the worst path of the minimum-delay report
-in ``6_finish.rpt``.
+The worst removal path of ``slv_timing`` at BC (+24.8 ps) runs from ``rst_n``
+through the hold buffers that the repair put at the port and the unit's reset
+tree to the set pin of ``tm_sym_next_q[2]``. It is also the first path of the
+minimum-delay report in ``6_finish.rpt``.
 
-.. list-table:: Whole layouts past the limit
-   :header-rows: 1
-
-   * - Unit
-     - Cells after synthesis
-     - Cells after routing
-     - WC setup
-     - WC hold
-     - BC setup
-     - BC hold
-     - Routed nets
-     - DRC
-     - Equivalence
-     - Run time (s)
-     - Target
-   * - ``slv_soft_llr``
-     - 49,051
-     - 66,390
-     - +368
-     - +39
-     - +1,140
-     - +4
-     - 73,873
-     - 0
-     - equivalent
-     - 214
-     - ``make pnr``
-   * - ``slv_kbest_level``
-     - 70,910
-     - 118,047
-     - +185
-     - +49
-     - +1,066
-     - +1
-     - 119,750
-     - 0
-     - equivalent
-     - 297
-     - ``make pnr``
-
-``slv_soft_llr`` and ``slv_kbest_level`` were laid out at commit ``7dcd772``,
-with minimum port delays of 136 ps and ``rst_n`` untimed, by ``make pnr
-NUM_CORES=2`` with each of them in ``PNR_UNITS``, and have not been laid out
-since. The worst setup slack at WC of the level (+185 ps) is on a path from
-its input ``lv_in_b`` into PE-II, timed with the port delay of 0.30 of the
-period, and its paths from register to register close with 573 ps.
-``slv_soft_llr`` closes with 368 ps, so the level's head slot read and the
-gain product of the LLRs keep a margin after layout.
-
-The cell count after routing is 1.1 to 5.0 times that of synthesis, and most
+The cell count after routing is 1.3 to 5.0 times that of synthesis, and most
 of the difference is hold buffers. Nearly every short path needs one,
 because ``syn/constraints.sdc`` applies the 50 ps clock uncertainty to hold as
 well as to setup and a register's clock-to-output delay at BC is about 35 ps.
-The ports add more. An input reaches a register that sits at the end of the
-unit's clock tree (about 60 to 170 ps at BC) only 32 ps after the clock edge,
-and a path from an input to an output needs 53 ps (see Constraints). Units
-with wide inputs into registers or macros take the most (``slv_irc_store``
-8.8 and ``slv_dispatch`` 6.1 hold buffers for every register), and
-``slv_soft_gain`` the fewest (1.1). A
-buffer is about twice as slow at WC as at BC, so the hold buffers at the
-ports also take setup slack from paths that start at an input. The worst
-setup slack at WC of ``slv_irc``, from ``irc_in_user[12]`` to ``ws_clr_en``,
-is +104 ps.
+The ports add more. An input reaches a register at the end of the unit's
+clock tree only 32 ps after the clock edge, and a path from an input to an
+output needs 53 ps (see Constraints). Units with wide inputs into registers
+or macros take the most (``slv_irc_store`` 8.8 and ``slv_dispatch`` 6.1 hold
+buffers for every register), and ``slv_soft`` the fewest (2.0). A buffer is
+about twice as slow at WC as at BC, so the hold buffers at the ports also take
+setup slack from paths that start at an input, as in the channel store (see
+Covariance unit and whitening store).
 
 Not run
 -------
 
-The lane and the statistics unit have not been laid out whole, nor has
-``slv_top``. The synthesis figures of the other units are estimates of
-synthesis alone.
+``slv_top`` has not been laid out, and the lane has not been laid out as one
+block (see Placement and routing). The synthesis figures of ``slv_top`` and
+``slv_lane`` are estimates of synthesis alone.
 
-The real-valued QR engine has not been laid out whole, so the paths that no
-passing sub-unit holds whole, the hand-over from the main array to the tail
-array, the conversion of the resolve cycle and the path through t, have only
-the figures of the layout estimate of ``make synth SYNTH_TOP=slv_qr``. The
-engine has about a million cells, several times the largest unit laid out
-here.
+The modules below the units of ``make pnr`` are not laid out by it and were
+not laid out again after every block was laid out whole. Such a module can
+still be laid out alone by naming it in ``PNR_UNITS``.
+
+.. whether slv_qr and slv_kbest were laid out goes here
 
 The netlist of ``slv_top`` is simulated at gate level without timing only
 (Verification, section Netlist test).

@@ -517,9 +517,11 @@ Known limitations
   parents.
 - Slot 0 holds the K-best hard decision, which is not always the smallest
   distance in the window (see Candidate window).
-- The layout has not been run. Synthesis meets the clock only by its
-  estimate of the layout (see Synthesis), with 3 ps to spare. Before sizing
-  and buffering, the search misses it by up to 491 ps.
+- Synthesis meets the clock only by its estimate of the layout (see
+  Synthesis), with 3 ps to spare. Before sizing and buffering, the search
+  misses it by up to 491 ps.
+
+  .. the K-best search's layout result goes here
 - The search is large (see Synthesis). Every level keeps 20 parent slots of
   about 500 bits, 16 squarers per PE-II and two constant sets. The column-1
   alternatives add about 12,000 registers, mostly the unshifted copies of

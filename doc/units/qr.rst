@@ -460,8 +460,7 @@ circuit per follower, and the simulator keeps one copy of the follower's
 code per array, where 132 module instances gave 75 MB of generated C++ for
 the main array alone and a simulation too slow for the top-level tests. An
 instance per column did the same, with 24 copies. ``slv_qr_col`` holds
-``COLS`` columns, one by default, which is the size that the layout takes,
-and both arrays set it to 12. It exports its next state only when
+``COLS`` columns, one by default, and both arrays set it to 12. It exports its next state only when
 ``NEXT_OUT`` is set, which both arrays do, because the main array hands rows
 5 to 7 to the tail array in that form. The leader flag and group size are
 registered once per row in ``slv_qr_cols`` and drive every column.
@@ -791,11 +790,13 @@ the constraints of the whole design, gives these figures on the present RTL:
      - -928 ps
      - ``make synth SYNTH_TOP=slv_qr``
 
-The cell count is given in Area. The engine has not been placed and routed
-whole. Its leader unit, a follower column, front end and output unit were
-laid out alone and pass at both corners, and the conversion of one row was
-laid out and misses setup at WC (Synthesis chapter). No build for speed has been run on this RTL, so its margin after
-layout is not known. The Synthesis chapter explains the two slack figures.
+The cell count is given in Area. ``make pnr`` lays out the engine whole
+(Synthesis chapter, section Placement and routing).
+
+.. the QR engine's layout result goes here
+
+No build for speed has been run on this RTL. The Synthesis chapter explains
+the two slack figures.
 
 The paths were designed against the estimates below, which use these figures
 for the slow corner:
@@ -1859,12 +1860,10 @@ Known limitations
 
 - The engine takes 1,075,063 cells per lane (``make synth SYNTH_TOP=slv_qr``)
   against a budget of 650,000, a miss by 65%.
-- The timing is known from synthesis, +49 ps by the layout estimate and
-  -928 ps before repair. The engine has not been placed and routed whole.
-  The leader unit, a follower column of the main array, the front end and
-  the output unit pass in their layouts. The conversion of one row
-  (``slv_qr_conv_row``) misses setup at WC by 1,002 ps from input to output,
-  because it runs in one cycle from the follower registers to those of the
+- Synthesis gives +49 ps by the layout estimate and -928 ps before repair.
+
+  .. the QR engine's layout result goes here
+
 - The bit-exact lane model gives a BER ratio of 1.29 at 64-QAM and 22 dB
   on the ten-times sample of the detection order study, against the 1.25 of
   the soft-accuracy requirement (``make order-study``). The bit-exact model

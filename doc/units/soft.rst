@@ -263,7 +263,14 @@ pipeline. The figures come from the command of the synthesis target
 (``make synth``) with ``SYNTH_TOP=slv_soft``. The third slot adds 3,031
 cells and no register. Before buffering, synthesis builds the distance
 compares of the minima as ripple chains, which is where the third slot
-lengthens the path. The soft-output unit has not been laid out on its own.
+lengthens the path.
+
+The unit is laid out whole by ``make pnr`` and passes at both corners at
+commit ``522c42b`` (Synthesis chapter, section Layout results). Its worst
+setup slack at WC is +346 ps, from the distance of slot 2 (``kb_cand_ped``)
+into the minima (``soft_acc1_q``). Its paths from register to register close
+with 391 ps, on the gain product of the LLRs (``soft_gain_s1`` to
+``soft_pp_lo_s2``).
 
 Checker
 -------

@@ -746,7 +746,8 @@ Known limitations
 - The page read is combinational from ``host_st_rd_word`` to ``st_rd_data``,
   so the host's read path runs through a 256-word mux of three buffers. It
   meets the clock by the layout estimate with the port budgets of the
-  constraints, with no margin.
+  constraints, with no margin. In the layout of ``slv_stats`` at commit
+  ``522c42b`` it has 137 ps to spare at WC (``make pnr``).
 - A slot that is dropped again 256 slot numbers later, with no other slot
   dropped in between, is not reported to the log a second time. Its drops are
   still counted.

@@ -120,20 +120,22 @@ runs `make ci`: `lint`, the tests with coverage on (`test-coverage`), `elab`,
 | Interference rejection, raw BER over the whitened reference, two layers and two interferers 10, 20 and 30 dB above the noise, three SNRs each | 16-QAM 1.010 to 1.118, 64-QAM 1.011 to 1.172 but 1.318 at 30 dB, 256-QAM 1.038 to 1.219 but 1.275 at 30 dB; without IRC the same vectors give a raw BER of 0.030 to 0.457 | at most 1.25 | `make test` (`test_accept_irc.py`) |
 | The same at the two 30 dB points on ten times the test's sample in the models: bit-exact lane with fixed-point whitening / with floating-point whitening / floating-point K=10 search | 64-QAM at 27 dB 1.11 / 1.09 / 1.00 (726, 713 and 655 against 652 errors), 256-QAM at 33 dB 1.13 / 1.13 / 1.04 (1,088, 1,090 and 1,003 against 967) | at most 1.25 | `make irc-accuracy-study` |
 | Interference rejection with R = nvar I against the plain path, 16/64/256-QAM | mean LLR difference 0.21 / 0.29 / 1.50, above 2 in 0.42% / 3.14% / 12.4%, opposite signs 0 / 0 / 0.25% | at most 1 / 2 / 3, 3% / 8% / 20%, 0.5% (Covariance unit chapter) | `make test` (`test_accept_irc.py`) |
-| Synthesis of `slv_irc`, slow corner, 2.713 ns | 45,461 cells, +0.7 ps by the layout estimate at 9712677 (46,463 cells and +81 ps at aed6705); +104 ps at WC after its own layout (`make pnr`) | no negative slack | `make synth SYNTH_TOP=slv_irc` |
+| Synthesis of `slv_irc`, slow corner, 2.713 ns | 45,461 cells, +0.7 ps by the layout estimate at 9712677 (46,463 cells and +81 ps at aed6705); its paths from register to register close with 206 ps at WC in the layout of the channel store that contains it at 522c42b (`make pnr`) | no negative slack | `make synth SYNTH_TOP=slv_irc` |
 | Synthesis of `slv_qr`, slow corner, 2.713 ns | 1,075,063 cells, +49 ps by the layout estimate | no negative slack, 650,000 cells | `make synth SYNTH_TOP=slv_qr` |
 | Synthesis of `slv_top`, slow corner, 2.713 ns | 5,237,104 cells, +2.4 ps by the layout estimate at 94bc625, with interference rejection and the bounded commit hold, in 14 min 30 s and 17.0 GB | no negative slack | `make synth` |
 | Line and branch coverage of the RTL over the whole suite | 96.5% of lines, 96.8% of branches (the lines of constant functions, which run only at elaboration, count as missed), all 77 cover points of `slv_cover_chk.sv` reached | at least 90% each, every point | `make test-coverage`, `make coverage` |
 | Proofs of order, exact latency, credit and loss on the dispatcher and output unit | pass, unbounded (k-induction) | pass | `make formal` |
 | Mutants, 48 one-line faults of every unit, interference rejection included | 42 killed, 2 waived as equivalent in use, 4 proved equivalent | every fault killed, proved equivalent or at most 2 waived | `make mutants` |
-| Layout of 24 units and sub-units (table in `doc/synthesis.rst`) | every net routed, no router DRC violation, each routed netlist equivalent to its RTL, recovery and removal timed at every asynchronous pin that no tie cell drives, no negative setup, hold, recovery or removal slack at WC and BC in 23 units; one row of the QR engine's conversion unit misses setup at WC by 1,002 ps from input to output | no violation, no negative slack | `make pnr` |
+| Layout of the 13 units of `make pnr`, every block of `slv_top` whole and the lane as its five units (Synthesis, section Layout results) | the 11 units other than the QR engine and the K-best search, laid out at 522c42b, pass: every net routed, no router DRC violation, each routed netlist equivalent to its RTL, recovery and removal timed at every asynchronous pin that no tie cell drives, no negative setup, hold, recovery or removal slack at WC and BC, the least setup slack +42.8 ps at WC in the statistics unit <!-- QR layout result --> <!-- K-best layout result --> | no violation, no negative slack | `make pnr` |
 | Netlist of `slv_top` from X in four states, without timing | control outputs known from the release, and the one-PRB, the full-symbol and a two-PRB interference rejection test replayed on it match the model, on the flat netlist of `make synth` at 94bc625 (5,237,104 cells) in 3 min 26 s and at most 8.9 GB, and on the netlist of `make gatesim-synth` with interference rejection (5,062,996 cells) in 4 min 39 s and at most 6.2 GB | both, on the 24 GB machine | `make gatesim` |
 
-The lane and the statistics unit are laid out by the sub-units that hold
-their deepest paths, the QR engine by its leader, front-end and output units,
-a follower column of the main array and one row of its conversion unit, the
-units under 40,000 cells whole, and the covariance unit and the channel store
-that contains it whole as well (`doc/synthesis.rst`). Figures of
+Every block of `slv_top` is laid out whole, those over 40,000 cells
+included. The lane is laid out as its five units: the QR engine, the K-best
+search, the soft-output unit, the quality unit and the context unit
+`slv_lane_ctx`. The covariance unit is laid out inside the channel store that
+contains it. The QR engine and the K-best search run one at a time on all
+cores, and the other units side by side (Synthesis, section Placement and
+routing). Figures of
 `make pnr`, `make synth` and `make gatesim` were taken at the commits that
 `doc/synthesis.rst` and `tools/README.rst` name. The test figures were
 measured on the real-valued QR engine (`doc/acceptance.rst`).
@@ -143,12 +145,11 @@ measured on the real-valued QR engine (`doc/acceptance.rst`).
 | Issue | Reason |
 |---|---|
 | The QR engine takes 1,075,063 cells per lane against a budget of 650,000, a miss by 65% (`make synth SYNTH_TOP=slv_qr`) | Every coordinate of the rotation arrays is a carry-save follower with two micro-step trees and a compensation tree, so that no carry-propagate add falls in a step's cycles |
-| One row of the QR engine's conversion unit (`slv_qr_conv_row`) misses setup at WC by 1,002 ps from input to output in its layout, so `make pnr` fails (`make pnr PNR_UNITS=slv_qr_conv_row`) | The conversion runs in one cycle from the registers of the follower array to the row registers of the leader unit, so the row has no register of its own and gets 0.40 of the period at its ports. No module smaller than the engine holds both ends, and a register on the path would move every later step by a cycle |
-| The QR engine is not laid out whole, so the follower pair cycle through t, the hand-over from the main array to the tail array and the conversion have only the layout estimate (`make synth SYNTH_TOP=slv_qr`) | The leader unit, a follower column and the front-end and output units pass in their own layouts, each against port delays of 0.30 of the period. The engine has about a million cells |
+| The QR engine, laid out whole (`make pnr`) <!-- QR layout result --> | <!-- QR layout result --> |
 | BER ratio 1.29 at 64-QAM and 22 dB against 1.25 on the ten-times sample of the detection order study with the bit-exact lane model, 1,300 against 1,007 errors (`make order-study`) | The floating-point real SQRD order gives 1.32 at this point and the QR engine's bit-exact model with the floating-point search 1.31, so the loss comes from the order and the K=10 search and not from the lane's arithmetic. The acceptance test's own vectors give 1.00 there |
 | The top-level tests run on the netlist only as replays of their recordings on the RTL, which never stall the LLR stream (`make gatesim`) | Through VPI the simulator takes about ten times the memory of a plain testbench, more than the 24 GB of the machine for this netlist |
-| The channel store and the statistics accumulator meet hold at BC only with a hold margin of 10 ps in their repair, and keep 4.6 ps and 8.6 ps (`make pnr PNR_UNITS="slv_chan_store slv_stats_acc"`) | Detailed routing takes up to about 6 ps of hold slack after the last repair, and without the margin the two units miss hold at BC by 5.7 ps and 0.6 ps. The other units are repaired without a margin, and two of them keep less than 1 ps at BC: the dispatcher 0.3 ps, on a bit of the received vector that passes through it, and the QR engine's front-end unit 0.8 ps |
-| The reset tree from the synchronizer to the units, and the wires between units, are built and timed in no layout, because `slv_top` is laid out only unit by unit (`make pnr`) | Each unit times its own `rst_n` as an input that arrives 32 to 814 ps after the clock edge, and its other ports against the same minimum and maximum delays, so these delays are the budget that a top-level layout would have to meet (Synthesis, section Constraints) |
+| The channel store and the statistics unit are repaired with a hold margin of 10 ps and keep 4.6 ps and 7.7 ps of hold slack at BC (`make pnr`) | Detailed routing takes up to about 6 ps of hold slack after the last repair, and without the margin the channel store misses hold at BC by 5.7 ps. The statistics unit takes the margin for the short register paths of its accumulator and has not been laid out without it. Of the other units laid out at 522c42b, which are repaired without a margin, the dispatcher keeps the least, 0.3 ps at BC, on a bit of the received vector that passes through it |
+| The reset tree from the synchronizer to the units, and the wires between units, are built and timed in no layout, because `slv_top` is laid out only unit by unit (`make pnr`). The same holds for the path from the QR engine's outputs through `slv_lane_ctx` into the K-best search, because the lane is laid out as its five units | Each unit times its own `rst_n` as an input that arrives 32 to 814 ps after the clock edge, and its other ports against the same minimum and maximum delays, so these delays are the budget that a top-level layout would have to meet (Synthesis, section Constraints). The QR engine, `slv_lane_ctx` and the K-best search each time their part of that path only against their own port budgets (Synthesis, section Paths between units) |
 | Bits 0 to 3 of the soft-output LLR register never reach a port byte, so a fault on them cannot be caught at the LLR port (`make gatesim`, planted faults in `tools/README.rst`) | The port byte is clamp((x + 16) >>> 5) of the 13-bit LLR x, which drops them. No LLR of the three replays depends on them, faults on bits 0 and 3 passed every replay and a fault on bit 4 failed all three. The registers of these bits cost area for nothing |
 | `irc_accuracy_64qam` and `irc_accuracy_256qam` miss the BER ratio at one point each and are reported as expected failures. With interference 30 dB above the noise at the highest SNR, the raw BER is 1.318 times the whitened K=64 search's at 64-QAM and 27 dB (58 against 44 errors) and 1.275 times at 256-QAM and 33 dB (51 against 40 errors), against at most 1.25. Every other check of the two tests passes, and a failure of any other check fails them (`make test`, `test_accept_irc.py`) | On ten times the test's sample the design gives 1.11 and 1.13 (`make irc-accuracy-study`), and two of the ten draws of the test's size exceed 1.25 at each point, so the misses are the spread of a sample of about 40 reference errors. Fixed-point against floating-point whitening is 1.02 and 1.00 there, and the floating-point K=10 search 1.00 and 1.04 (Covariance unit chapter, section Accuracy study). No word length was changed |
 | A priori input for iterative detection and decoding (replays, the prior stream, the prior-aware search and extrinsic LLRs) is not built | Only its bit-exact model and fixed-point study (`make prior-study`), its floating-point references and the plan of its interfaces exist. The plan lists two open findings: the thresholds of the root and of level 7 for a tile's first vector cannot be formed in time from the final R diagonal, and the threshold storage and arithmetic are in no area budget (A priori input plan chapter, section Findings). With the study's 3-bit reciprocal of the diagonal, children leave slightly out of order in 2.1% of vectors, so the K-best checker's rule that pops never decrease will not hold for replay tiles |
