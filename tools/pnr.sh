@@ -89,6 +89,14 @@ if ! sed -n "/^module $unit(/,/);/p" "$eq_dir/in/ref.v" | grep -qw clk; then
   clock_list="[]"
 fi
 
+# the units of PNR_EQ_FROM_RESET are proved from the reset on, which claims
+# less than a proof from any start: on the QR engine the search finds no
+# relation between the registers without it
+reset_line=""
+if [[ " ${PNR_EQ_FROM_RESET:-} " == *" $unit "* ]]; then
+  reset_line="reset: {rst_n: 0}"
+fi
+
 cat > "$eq_dir/job.yaml" <<EOF
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -106,6 +114,9 @@ budget_wall_s: 3600
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 EOF
+if [ -n "$reset_line" ]; then
+  echo "$reset_line" >> "$eq_dir/job.yaml"
+fi
 
 eq_status=5
 if [ $status -eq 0 ]; then

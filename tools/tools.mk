@@ -26,6 +26,9 @@ TOOLS_VERSION_CMD = gatesyn --version; poppy --version; eqcheck --version; laypn
 # eqcheck of the routed netlist against the RTL, for one unit into PNR_DIR/unit
 # on as many cores as the second argument gives
 NUM_CORES ?= 4
+
+# units whose equivalence check starts from the reset
+export PNR_EQ_FROM_RESET ?= slv_qr
 PNR_CMD = tools/pnr.sh $(1) $(PNR_DIR)/$(1) $(2) $(SYNTH_MEMORY_BITS) $(SYNTH_GOAL) $(ASAP7_SLOW_LIBS)
 
 # team tools that CI needs on the path
