@@ -31,14 +31,6 @@ export SYNTH_HIERARCHICAL = 1
 # every second track of their die edge holds
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# the QR engine, about a million cells, on a smaller die and placed denser,
-# so that its clock tree and the wires of its front end and of the follower
-# pair cycle stay short
-ifeq ($(DESIGN_NAME),slv_qr)
-export CORE_UTILIZATION = 55
-export PLACE_DENSITY = 0.65
-endif
-
 # room for the hold buffers of slv_dispatch: its 512-bit vector path from
 # input to output and its 512-bit channel input into registers need more
 # buffers than the unit has cells, which fill a core at 45 %
