@@ -88,9 +88,10 @@ synth-unit:
 formal:
 	python3 formal/run_formal.py --build $(BUILD)/formal
 
-# every block of the top laid out whole, those over 40,000 cells included.
-# The two largest, the QR engine and the search, run one at a time on all
-# cores, and the rest side by side on NUM_CORES cores each
+# every block of the top laid out whole, those over 40,000 cells included,
+# and the lane as its five units. The two largest, the QR engine and the
+# search, run one at a time on all cores, and the rest side by side on
+# NUM_CORES cores each
 PNR_UNITS ?= slv_qr slv_kbest slv_host slv_chan_store slv_output slv_stats slv_ingest slv_soft \
   slv_lane_quality slv_lane_ctx slv_irc_store slv_dispatch slv_timing
 PNR_LARGE ?= slv_qr slv_kbest

@@ -80,8 +80,8 @@ foreach corner $::env(CORNERS) {
 close $report
 
 # worst setup path of each group at every corner
-# A sub-unit's ports face logic of the same cycle rather than registers, so the
-# group from register to register is the one that compares with the whole unit.
+# A path through a port is timed only up to the port's budget, so the group
+# from register to register holds the paths that lie wholly in the unit.
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 set path_groups [list \
   register_to_register [list -from [all_registers -clock_pins] -to [all_registers -data_pins]] \
