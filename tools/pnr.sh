@@ -69,6 +69,9 @@ if [ $flow_status -ne 0 ] || [ ! -f "$results/6_final.v" ]; then
   exit 1
 fi
 
+# the databases of the steps before the last take about 20 GB on the QR engine
+rm -f "$results"/[1-5]_*.odb "$results"/6_1_*.odb "$results"/6_1_merged.gds "$results"/route.guide
+
 # equivalence of the routed netlist to the RTL
 # eqcheck refuses inputs in its working folder, so they go one folder below.
 start=$SECONDS
