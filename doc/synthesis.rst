@@ -459,7 +459,14 @@ it (``qr_ctrl_q`` to ``qr_im_q``).
 
 .. the QR engine's layout result goes here
 
-.. the K-best search's layout result goes here
+The K-best search ``slv_kbest`` is laid out whole at 776,737 cells and
+passes at both corners, with +393 ps of setup slack at WC on a path from
+``kb_in_valid`` into the constant registers of the root
+(``u_root.u_const.kc_r_q[0][619]``) and +472 ps from register to register,
+from the head slot of a level's sorter into the next residual
+(``g_level[2].u_level.g_bank[0].u_sort.ps_tag_q[0][2]`` to
+``lv_nxtb_q[7][23]``). Its clock tree has 540 to 548 ps of latency at WC, and
+the repair adds 224,867 hold buffers.
 
 The other eleven units of ``make pnr`` pass at both corners (see Layout
 results).
@@ -670,7 +677,11 @@ missing or repeated figure and a line that it cannot read each fail the
 unit. The routed netlist must also be proved equal to the RTL, and only a
 completed proof passes. The proof matches registers by their function rather
 than by name and lets the RTL start in any state that serves, so it covers
-the buffers, resizing and rebuilt logic of the layout.
+the buffers, resizing and rebuilt logic of the layout. The QR engine is the
+exception: its proof starts with ``rst_n`` held low, because without the
+reset the search finds no relation between the registers of the two
+netlists. It therefore claims equality only from the reset on, which is the
+state every use of the engine starts from.
 
 The hook ``syn/layout_report.tcl`` writes ``6_layout_check.rpt``:
 
@@ -750,11 +761,11 @@ are in ps.
      -
      -
    * - ``slv_kbest``
-     - .. the K-best search's layout result goes here
-     -
-     -
-     -
-     -
+     - 489,824
+     - 776,737
+     - 224,867
+     - 92,710
+     - 60 %
    * - ``slv_host``
      - 25,495
      - 47,110
@@ -852,16 +863,16 @@ netlists keep. In the other units the two counts are equal.
      -
      -
    * - ``slv_kbest``
-     - .. the K-best search's layout result goes here
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - +393
+     - +40
+     - +1,202
+     - +3
+     - 791,456
+     - 0
+     - equivalent
+     - 2,344
+     - ``162653f``
+     - ``make pnr``
    * - ``slv_host``
      - +165
      - +66
@@ -1023,12 +1034,12 @@ accumulator from ``u_acc.ac_u1_sig0_q[0]`` to ``u_acc.ac_u2_sig_q[39]``.
      -
      -
    * - ``slv_kbest``
-     - .. the K-best search's layout result goes here
-     -
-     -
-     -
-     -
-     -
+     - 853
+     - 853
+     - +548
+     - +441
+     - +1,244
+     - +173
    * - ``slv_host``
      - 4,870
      - 4,870

@@ -521,7 +521,10 @@ Known limitations
   Synthesis), with 3 ps to spare. Before sizing and buffering, the search
   misses it by up to 491 ps.
 
-  .. the K-best search's layout result goes here
+  Laid out whole, the search passes at both corners, with +393 ps of setup
+  slack at WC from ``kb_in_valid`` into the root's constants and +472 ps from
+  register to register (``make pnr``, Synthesis chapter, section Layout
+  results).
 - The search is large (see Synthesis). Every level keeps 20 parent slots of
   about 500 bits, 16 squarers per PE-II and two constant sets. The column-1
   alternatives add about 12,000 registers, mostly the unshifted copies of
