@@ -97,7 +97,8 @@ fi
 # relation between the registers without it
 reset_line=""
 if [[ " ${PNR_EQ_FROM_RESET:-} " == *" $unit "* ]]; then
-  reset_line="reset: {rst_n: 0}"
+  reset_line="reset: {rst_n: 0}
+reset_cycles: 1"
 fi
 
 cat > "$eq_dir/job.yaml" <<EOF
