@@ -459,9 +459,12 @@ the area budget.
        layout estimate with 56 ps to spare, on a path from the main leader
        unit's registered group routing to its registered entries. Before
        repair it misses by 732 ps on a path from ``qr_in_valid`` into the
-       front end's pivot row register. The engine has not been laid out, so
-       the case stays open until it is.
-     - ``make synth SYNTH_TOP=slv_qr``
+       front end's pivot row register. Laid out whole, the engine misses
+       setup at WC by 205 ps on the path from ``qr_in_valid`` into the dot
+       products of the front end and by 112 ps from ``front_phase_q``, both
+       through hold buffers, so the case stays open (``make pnr
+       PNR_UNITS=slv_qr``).
+     - ``make synth SYNTH_TOP=slv_qr``, ``make pnr PNR_UNITS=slv_qr``
    * - S2
      - The area estimate adds up to 1,686,400 cells, 2.59 times the budget
        of 650,000 per lane. The main array's followers alone take 1.43 times

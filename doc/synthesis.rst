@@ -448,7 +448,8 @@ for speed, so its margin beyond the estimate is not known. No row of the table
 of size and setup slack misses by the layout estimate.
 
 The real-valued QR engine alone meets the clock by the layout estimate with
-2 ps to spare, and its netlist before repair misses it by 640 ps. Built for
+49 ps to spare, and its netlist before repair misses it by 928 ps (see
+Results). Built for
 speed on the RTL with one module per follower it reached 2,619 ps, only 94 ps
 under the clock, on the leader pair cycle. Its pair cycles and the conversion
 of the resolve cycle are the paths to check first after a change to the
@@ -457,7 +458,84 @@ former complex engine the rotation step was the latest path of ``slv_qr`` and
 ``slv_lane``, and the figures of ``slv_lane`` in the tables above still show
 it (``qr_ctrl_q`` to ``qr_im_q``).
 
-.. the QR engine's layout result goes here
+The QR engine ``slv_qr`` is laid out whole, at 1,061,757 cells after
+synthesis, and misses setup and recovery at WC, so ``make pnr`` fails on it
+(``make pnr PNR_UNITS=slv_qr`` at commit ``162653f``). Every net is routed
+without a DRC violation, and hold, removal and the BC corner pass.
+
+.. list-table:: Worst slack of the QR engine's layout at WC (ps)
+   :header-rows: 1
+
+   * - Group
+     - Slack
+     - Path
+   * - input to register
+     - -205
+     - ``qr_in_valid`` to ``u_front.front_dot_q[531]``
+   * - register to register
+     - -112
+     - ``u_front.front_phase_q[4]`` to ``u_front.front_dot_q[456]``
+   * - recovery
+     - -17
+     - ``rst_n`` to the clear of ``u_main_cols.cols_part1_q[55]``
+   * - register to output
+     - +784
+     - ``u_out.qr_out_r[100]`` to ``qr_out_r[100]``
+
+The final report counts 4,378 ends that miss a maximum check at WC,
+recovery pins included, and names only the worst of them. The misses come
+from hold buffers rather than from the depth of the logic. The engine's die
+is 486 um wide, and its clock tree takes 456 to 475 ps at WC, against 172 to
+256 ps in the statistics unit. An input changes as early as
+32 ps after the clock edge at the port, so every path from an input to a
+register needs about 500 ps of buffers at WC to meet hold. In cycle 0 the
+dot products of the front end take their operands straight from the ports,
+selected by ``qr_in_valid``, so these buffers fall on cells that the paths
+from ``front_dot_q``, ``front_phase_q`` and the other front-end registers
+share, and several fall in series on the longest path. In the layout of the
+same RTL at 55 % and 0.65 the worst path held 33 hold buffers (1,024 ps) and
+the worst register path 21 (687 ps), and each would have met the clock by
+more than 400 ps without them. ``rst_n`` carries its removal padding on its
+trunk, ahead of a reset tree of up to 43 buffers, and every one of the
+1,640 clear pins pays for both in recovery.
+
+.. list-table:: Layouts of the QR engine (``make pnr PNR_UNITS=slv_qr``)
+   :header-rows: 1
+
+   * - Settings
+     - WC setup
+     - WC recovery
+     - BC hold
+     - Result
+   * - those of every unit, 45 % and 0.55, at ``162653f``
+     - -205
+     - -17
+     - +5
+     - the settings of ``make pnr``
+   * - core at 55 % and ``PLACE_DENSITY`` 0.65, at ``522c42b``
+     - -374
+     - -44
+     - -1
+     - fewer rows for the hold buffers, which moved other cells and cost
+       setup
+   * - the router's repair priced for speed over area, at ``28b3479``
+     - none
+     - none
+     - none
+     - stopped at 24.3 GB of memory in the repair after clock tree
+       synthesis
+
+The changes that would remove the misses are in the RTL, and none is built.
+The products of cycle 0 would get multipliers and a register of their own,
+fed only from the ports, so that the shared bank no longer sees the ports,
+with one hold pad left on each input path. A register that releases the
+reset of the arrays, the conversion units and the output unit one cycle
+after ``rst_n`` would take ``rst_n`` off 1,500 of the clear pins, while the
+control of the engine and the front end keeps ``rst_n`` so that a tile that
+starts in the first cycle after the reset is still taken. Copies of
+``front_phase_q`` per group of dot units would shorten the register paths.
+
+EQRESULT_LONG
 
 The K-best search ``slv_kbest`` is laid out whole at 776,737 cells and
 passes at both corners, with +393 ps of setup slack at WC on a path from
@@ -738,7 +816,10 @@ The run times of the units add up to 2,525 s. No step of the layout flow
 took more than 1.9 GB of memory, the most being the detailed routing of
 ``slv_chan_store``.
 
-.. the layout run of slv_qr and slv_kbest goes here
+``slv_kbest`` and ``slv_qr`` were laid out at commit ``162653f``, one at a
+time, with ``make pnr PNR_UNITS=slv_kbest NPROC=6`` and ``make pnr
+PNR_UNITS=slv_qr NPROC=5``, in the same ``BUILD``. The layout flow took at
+most 8.5 GB for the search and 15.4 GB for the engine. EQRESULT_RUN
 
 Cells and area are those of the routed layout, with the hold buffers and tap
 cells and without the fill. Utilization is that area over the core area.
@@ -755,11 +836,11 @@ are in ps.
      - Area (um²)
      - Utilization
    * - ``slv_qr``
-     - .. the QR engine's layout result goes here
-     -
-     -
-     -
-     -
+     - 1,061,757
+     - 1,349,877
+     - 72,570
+     - 136,565
+     - 58 %
    * - ``slv_kbest``
      - 489,824
      - 776,737
@@ -852,16 +933,16 @@ netlists keep. In the other units the two counts are equal.
      - Commit
      - Target
    * - ``slv_qr``
-     - .. the QR engine's layout result goes here
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - **-205**
+     - +62
+     - +912
+     - +5
+     - 1,452,525
+     - 0
+     - EQRESULT_SHORT
+     - EQRESULT_TIME
+     - ``162653f``
+     - ``make pnr``
    * - ``slv_kbest``
      - +393
      - +40
@@ -1027,12 +1108,12 @@ accumulator from ``u_acc.ac_u1_sig0_q[0]`` to ``u_acc.ac_u2_sig_q[39]``.
      - BC recovery
      - BC removal
    * - ``slv_qr``
-     - .. the QR engine's layout result goes here
-     -
-     -
-     -
-     -
-     -
+     - 1,640
+     - 1,640
+     - **-17**
+     - +445
+     - +1,017
+     - +149
    * - ``slv_kbest``
      - 853
      - 853
@@ -1151,7 +1232,10 @@ The modules below the units of ``make pnr`` are not laid out by it and were
 not laid out again after every block was laid out whole. Such a module can
 still be laid out alone by naming it in ``PNR_UNITS``.
 
-.. whether slv_qr and slv_kbest were laid out goes here
+The RTL of the eleven units laid out at ``522c42b`` and of ``slv_kbest`` and
+``slv_qr`` did not change after their runs. After ``162653f`` only the
+equivalence job of the QR engine changed, which now holds the reset for one
+cycle (see Layout results).
 
 The netlist of ``slv_top`` is simulated at gate level without timing only
 (Verification, section Netlist test).

@@ -793,7 +793,10 @@ the constraints of the whole design, gives these figures on the present RTL:
 The cell count is given in Area. ``make pnr`` lays out the engine whole
 (Synthesis chapter, section Placement and routing).
 
-.. the QR engine's layout result goes here
+Laid out whole, the engine misses setup at WC by 205 ps, on the path from
+``qr_in_valid`` through the dot products of cycle 0 into ``front_dot_q``, and
+recovery at WC by 17 ps on ``rst_n``. Both misses come from the hold buffers
+that the inputs need (Synthesis chapter, section Open timing misses).
 
 No build for speed has been run on this RTL. The Synthesis chapter explains
 the two slack figures.
@@ -1861,8 +1864,9 @@ Known limitations
 - The engine takes 1,075,063 cells per lane (``make synth SYNTH_TOP=slv_qr``)
   against a budget of 650,000, a miss by 65%.
 - Synthesis gives +49 ps by the layout estimate and -928 ps before repair.
-
-  .. the QR engine's layout result goes here
+- Laid out whole, the engine misses setup at WC by 205 ps and recovery at WC
+  by 17 ps, so ``make pnr`` fails on it (Synthesis chapter, section Open
+  timing misses).
 
 - The bit-exact lane model gives a BER ratio of 1.29 at 64-QAM and 22 dB
   on the ten-times sample of the detection order study, against the 1.25 of
