@@ -535,7 +535,13 @@ control of the engine and the front end keeps ``rst_n`` so that a tile that
 starts in the first cycle after the reset is still taken. Copies of
 ``front_phase_q`` per group of dot units would shorten the register paths.
 
-EQRESULT_LONG
+The equivalence check of the engine gives no answer either. Started from
+the reset and run on two threads, it reached the end of its budget of
+3,600 s without finding a relation between the registers of the two
+netlists, and left out its proof by the synthesis stages because they are
+too large. Its memory peaked at about 18 GB. The routed netlist of the
+engine is therefore not proved equal to its RTL, which is a third reason
+that ``make pnr`` fails on this unit.
 
 The K-best search ``slv_kbest`` is laid out whole at 776,737 cells and
 passes at both corners, with +393 ps of setup slack at WC on a path from
@@ -756,9 +762,10 @@ unit. The routed netlist must also be proved equal to the RTL, and only a
 completed proof passes. The proof matches registers by their function rather
 than by name and lets the RTL start in any state that serves, so it covers
 the buffers, resizing and rebuilt logic of the layout. The QR engine is the
-exception: its proof starts with ``rst_n`` held low, because without the
-reset the search finds no relation between the registers of the two
-netlists. It therefore claims equality only from the reset on, which is the
+exception: its proof starts with ``rst_n`` held low for one cycle, because a
+proof without the reset gave no answer on an earlier layout of the engine
+(``tools/README.rst``). On the layout of ``162653f`` the proof from the
+reset gave no answer as well (see Open timing misses). It therefore claims equality only from the reset on, which is the
 state every use of the engine starts from.
 
 The hook ``syn/layout_report.tcl`` writes ``6_layout_check.rpt``:
@@ -819,7 +826,11 @@ took more than 1.9 GB of memory, the most being the detailed routing of
 ``slv_kbest`` and ``slv_qr`` were laid out at commit ``162653f``, one at a
 time, with ``make pnr PNR_UNITS=slv_kbest NPROC=6`` and ``make pnr
 PNR_UNITS=slv_qr NPROC=5``, in the same ``BUILD``. The layout flow took at
-most 8.5 GB for the search and 15.4 GB for the engine. EQRESULT_RUN
+most 8.5 GB for the search and 15.4 GB for the engine. The first
+equivalence job of the engine named the reset without a cycle count and was
+refused before the search. It was run again by hand in the same folder with
+``reset_cycles: 1`` added, the job that ``make pnr`` now writes, so the
+unit's ``run.txt`` still records the refusal.
 
 Cells and area are those of the routed layout, with the hold buffers and tap
 cells and without the fill. Utilization is that area over the core area.
@@ -939,8 +950,8 @@ netlists keep. In the other units the two counts are equal.
      - +5
      - 1,452,525
      - 0
-     - EQRESULT_SHORT
-     - EQRESULT_TIME
+     - **no answer**
+     - 8,255
      - ``162653f``
      - ``make pnr``
    * - ``slv_kbest``

@@ -1865,8 +1865,9 @@ Known limitations
   against a budget of 650,000, a miss by 65%.
 - Synthesis gives +49 ps by the layout estimate and -928 ps before repair.
 - Laid out whole, the engine misses setup at WC by 205 ps and recovery at WC
-  by 17 ps, so ``make pnr`` fails on it (Synthesis chapter, section Open
-  timing misses).
+  by 17 ps, and the equivalence check of its routed netlist gives no answer
+  within its budget, so ``make pnr`` fails on it (Synthesis chapter, section
+  Open timing misses).
 
 - The bit-exact lane model gives a BER ratio of 1.29 at 64-QAM and 22 dB
   on the ten-times sample of the detection order study, against the 1.25 of

@@ -126,7 +126,7 @@ runs `make ci`: `lint`, the tests with coverage on (`test-coverage`), `elab`,
 | Line and branch coverage of the RTL over the whole suite | 96.5% of lines, 96.8% of branches (the lines of constant functions, which run only at elaboration, count as missed), all 77 cover points of `slv_cover_chk.sv` reached | at least 90% each, every point | `make test-coverage`, `make coverage` |
 | Proofs of order, exact latency, credit and loss on the dispatcher and output unit | pass, unbounded (k-induction) | pass | `make formal` |
 | Mutants, 48 one-line faults of every unit, interference rejection included | 42 killed, 2 waived as equivalent in use, 4 proved equivalent | every fault killed, proved equivalent or at most 2 waived | `make mutants` |
-| Layout of the 13 units of `make pnr`, every block of `slv_top` whole and the lane as its five units (Synthesis, section Layout results) | 12 units pass, the 11 laid out at 522c42b and the K-best search at 162653f: every net routed, no router DRC violation, each routed netlist equivalent to its RTL, recovery and removal timed at every asynchronous pin that no tie cell drives, no negative setup, hold, recovery or removal slack at WC and BC, the least setup slack +42.8 ps at WC in the statistics unit. The QR engine, laid out whole at 162653f, misses setup at WC by 205 ps and recovery at WC by 17 ps, so `make pnr` fails (known issues) | no violation, no negative slack | `make pnr` |
+| Layout of the 13 units of `make pnr`, every block of `slv_top` whole and the lane as its five units (Synthesis, section Layout results) | 12 units pass, the 11 laid out at 522c42b and the K-best search at 162653f: every net routed, no router DRC violation, each routed netlist equivalent to its RTL, recovery and removal timed at every asynchronous pin that no tie cell drives, no negative setup, hold, recovery or removal slack at WC and BC, the least setup slack +42.8 ps at WC in the statistics unit. The QR engine, laid out whole at 162653f, misses setup at WC by 205 ps and recovery at WC by 17 ps, and its equivalence check gives no answer, so `make pnr` fails (known issues) | no violation, no negative slack | `make pnr` |
 | Netlist of `slv_top` from X in four states, without timing | control outputs known from the release, and the one-PRB, the full-symbol and a two-PRB interference rejection test replayed on it match the model, on the flat netlist of `make synth` at 94bc625 (5,237,104 cells) in 3 min 26 s and at most 8.9 GB, and on the netlist of `make gatesim-synth` with interference rejection (5,062,996 cells) in 4 min 39 s and at most 6.2 GB | both, on the 24 GB machine | `make gatesim` |
 
 Every block of `slv_top` is laid out whole, those over 40,000 cells
@@ -145,7 +145,7 @@ measured on the real-valued QR engine (`doc/acceptance.rst`).
 | Issue | Reason |
 |---|---|
 | The QR engine takes 1,075,063 cells per lane against a budget of 650,000, a miss by 65% (`make synth SYNTH_TOP=slv_qr`) | Every coordinate of the rotation arrays is a carry-save follower with two micro-step trees and a compensation tree, so that no carry-propagate add falls in a step's cycles |
-| The QR engine, laid out whole, misses setup at WC by 205 ps (`qr_in_valid` to `front_dot_q`), by 112 ps from register to register (`front_phase_q` to `front_dot_q`) and recovery at WC by 17 ps, so `make pnr` fails on it (`make pnr PNR_UNITS=slv_qr`). EQRESULT_README | The misses come from hold buffers. The engine's clock tree takes about 470 ps at WC across its 486 um die, and an input changes 32 ps after the clock edge, so each path from an input needs about 500 ps of buffers for hold. In cycle 0 the dot products take their operands from the ports, so these buffers fall on cells that the front end's register paths share, and `rst_n` carries them ahead of its reset tree. A core at 55 % with denser placement gave -374 ps, and the router's repair priced for speed ran out of the machine's 24 GB. The remedies are in the RTL and are not built: products of cycle 0 with their own multipliers and register, a registered reset for the arrays and the output unit, and copies of `front_phase_q` (Synthesis, section Open timing misses) |
+| The QR engine, laid out whole, misses setup at WC by 205 ps (`qr_in_valid` to `front_dot_q`), by 112 ps from register to register (`front_phase_q` to `front_dot_q`) and recovery at WC by 17 ps, so `make pnr` fails on it (`make pnr PNR_UNITS=slv_qr`). Its equivalence check, started from the reset, gives no answer within its budget of 3,600 s, so its routed netlist is not proved equal to the RTL | The misses come from hold buffers. The engine's clock tree takes about 470 ps at WC across its 486 um die, and an input changes 32 ps after the clock edge, so each path from an input needs about 500 ps of buffers for hold. In cycle 0 the dot products take their operands from the ports, so these buffers fall on cells that the front end's register paths share, and `rst_n` carries them ahead of its reset tree. A core at 55 % with denser placement gave -374 ps, and the router's repair priced for speed ran out of the machine's 24 GB. The remedies are in the RTL and are not built: products of cycle 0 with their own multipliers and register, a registered reset for the arrays and the output unit, and copies of `front_phase_q` (Synthesis, section Open timing misses). The equivalence search finds no relation between the registers of the two netlists of a million cells within its budget and leaves out its proof by the synthesis stages as too large. A longer budget and proofs of the engine's modules one by one were not tried |
 | BER ratio 1.29 at 64-QAM and 22 dB against 1.25 on the ten-times sample of the detection order study with the bit-exact lane model, 1,300 against 1,007 errors (`make order-study`) | The floating-point real SQRD order gives 1.32 at this point and the QR engine's bit-exact model with the floating-point search 1.31, so the loss comes from the order and the K=10 search and not from the lane's arithmetic. The acceptance test's own vectors give 1.00 there |
 | The top-level tests run on the netlist only as replays of their recordings on the RTL, which never stall the LLR stream (`make gatesim`) | Through VPI the simulator takes about ten times the memory of a plain testbench, more than the 24 GB of the machine for this netlist |
 | The channel store and the statistics unit are repaired with a hold margin of 10 ps and keep 4.6 ps and 7.7 ps of hold slack at BC (`make pnr`) | Detailed routing takes up to about 6 ps of hold slack after the last repair, and without the margin the channel store misses hold at BC by 5.7 ps. The statistics unit takes the margin for the short register paths of its accumulator and has not been laid out without it. Of the other units laid out at 522c42b, which are repaired without a margin, the dispatcher keeps the least, 0.3 ps at BC, on a bit of the received vector that passes through it |
