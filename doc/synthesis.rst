@@ -277,7 +277,11 @@ cells). The ``slv_lane`` row is of the former complex engine
 ``slv_cordic_dir``, now removed) and has not been measured again.
 
 The ``slv_top`` row was measured with ``make synth NPROC=4`` at commit
-``94bc625``, in 14 min 30 s and 17.0 GB of memory. This run has the
+``94bc625``, in 14 min 30 s and 17.0 GB of memory. ``make synth`` at commit
+``162653f``, where the lane's context queue and vector feed form the unit
+``slv_lane_ctx``, gave the same 5,237,104 cells, 512,005 registers and
++2.4 ps on the same path, in 15 min 14 s on eight threads. Its memory was
+not recorded. This run has the
 constraints in which the reset of a unit is timed at its inputs and the
 minimum port delays come from the flops of the fast corner (see Constraints).
 Its netlist is the one that the netlist test simulates (Verification, section

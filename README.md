@@ -122,7 +122,7 @@ runs `make ci`: `lint`, the tests with coverage on (`test-coverage`), `elab`,
 | Interference rejection with R = nvar I against the plain path, 16/64/256-QAM | mean LLR difference 0.21 / 0.29 / 1.50, above 2 in 0.42% / 3.14% / 12.4%, opposite signs 0 / 0 / 0.25% | at most 1 / 2 / 3, 3% / 8% / 20%, 0.5% (Covariance unit chapter) | `make test` (`test_accept_irc.py`) |
 | Synthesis of `slv_irc`, slow corner, 2.713 ns | 45,461 cells, +0.7 ps by the layout estimate at 9712677 (46,463 cells and +81 ps at aed6705); its paths from register to register close with 206 ps at WC in the layout of the channel store that contains it at 522c42b (`make pnr`) | no negative slack | `make synth SYNTH_TOP=slv_irc` |
 | Synthesis of `slv_qr`, slow corner, 2.713 ns | 1,075,063 cells, +49 ps by the layout estimate | no negative slack, 650,000 cells | `make synth SYNTH_TOP=slv_qr` |
-| Synthesis of `slv_top`, slow corner, 2.713 ns | 5,237,104 cells, +2.4 ps by the layout estimate at 94bc625, with interference rejection and the bounded commit hold, in 14 min 30 s and 17.0 GB | no negative slack | `make synth` |
+| Synthesis of `slv_top`, slow corner, 2.713 ns | 5,237,104 cells, +2.4 ps by the layout estimate at 94bc625, with interference rejection and the bounded commit hold, in 14 min 30 s and 17.0 GB; the same cells and slack at 162653f, with the lane's context queue and vector feed in a unit of their own, in 15 min 14 s | no negative slack | `make synth` |
 | Line and branch coverage of the RTL over the whole suite | 96.5% of lines, 96.8% of branches (the lines of constant functions, which run only at elaboration, count as missed), all 77 cover points of `slv_cover_chk.sv` reached | at least 90% each, every point | `make test-coverage`, `make coverage` |
 | Proofs of order, exact latency, credit and loss on the dispatcher and output unit | pass, unbounded (k-induction) | pass | `make formal` |
 | Mutants, 48 one-line faults of every unit, interference rejection included | 42 killed, 2 waived as equivalent in use, 4 proved equivalent | every fault killed, proved equivalent or at most 2 waived | `make mutants` |
