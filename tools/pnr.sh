@@ -69,12 +69,19 @@ if [ $flow_status -ne 0 ] || [ ! -f "$results/6_final.v" ]; then
   exit 1
 fi
 
+# the databases of the steps before the last take about 20 GB on the QR engine
+rm -f "$results"/[1-5]_*.odb "$results"/6_1_*.odb "$results"/6_1_merged.gds "$results"/route.guide
+
 # equivalence of the routed netlist to the RTL
 # eqcheck refuses inputs in its working folder, so they go one folder below.
 start=$SECONDS
 eq_dir=$out_dir/eq
 cp "$results/6_final.v" "$eq_dir/in/net.v"
 cp -r "$out_dir/synth/stages" "$eq_dir/in/st"
+
+# eqcheck takes about 3 GB per thread on the largest units, so it gets at
+# most two threads whatever the layout had
+eq_threads=$((cores < 2 ? cores : 2))
 
 lib_list=$(printf "'%s', " "${libs[@]}")
 
@@ -83,6 +90,15 @@ lib_list=$(printf "'%s', " "${libs[@]}")
 clock_list="['clk']"
 if ! sed -n "/^module $unit(/,/);/p" "$eq_dir/in/ref.v" | grep -qw clk; then
   clock_list="[]"
+fi
+
+# the units of PNR_EQ_FROM_RESET are proved from the reset on, which claims
+# less than a proof from any start: on the QR engine the search finds no
+# relation between the registers without it
+reset_line=""
+if [[ " ${PNR_EQ_FROM_RESET:-} " == *" $unit "* ]]; then
+  reset_line="reset: {rst_n: 0}
+reset_cycles: 1"
 fi
 
 cat > "$eq_dir/job.yaml" <<EOF
@@ -97,11 +113,14 @@ golden_x: free
 coarse_cells: true
 clock: $clock_list
 hints: ['in/st']
-threads: $cores
+threads: $eq_threads
 budget_wall_s: 3600
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 EOF
+if [ -n "$reset_line" ]; then
+  echo "$reset_line" >> "$eq_dir/job.yaml"
+fi
 
 eq_status=5
 if [ $status -eq 0 ]; then

@@ -537,9 +537,9 @@ Lane quality unit
 permutation of up to four tiles, written at ``qr_out_valid`` and released after
 the residuals of vector 3. A tile's entry is needed for ``SLV_KB_LAT + 40``
 cycles after its QR output, less than the 160 cycles after which four more
-tiles can arrive. The descriptor fields of the record come from the lane's own
-context queue, through a read pointer that the quality unit advances when it
-sends the record.
+tiles can arrive. The descriptor fields of the record come from the lane's
+context queue in ``slv_lane_ctx``, through a read pointer that the quality unit
+advances when it sends the record.
 
 .. list-table::
    :header-rows: 1
@@ -746,7 +746,8 @@ Known limitations
 - The page read is combinational from ``host_st_rd_word`` to ``st_rd_data``,
   so the host's read path runs through a 256-word mux of three buffers. It
   meets the clock by the layout estimate with the port budgets of the
-  constraints, with no margin.
+  constraints, with no margin. In the layout of ``slv_stats`` at commit
+  ``522c42b`` it has 137 ps to spare at WC (``make pnr``).
 - A slot that is dropped again 256 slot numbers later, with no other slot
   dropped in between, is not reported to the log a second time. Its drops are
   still counted.
