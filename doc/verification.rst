@@ -1685,13 +1685,20 @@ points.
      - 27 min 42 s, 353 passed and 2 expected failures
      - 499 s
      - about 1.5 min
+   * - ``b9f375a``, with the lane's context unit and the layout of every
+       block whole
+     - 8
+     - 21 min 38 s, passed
+     - 11 min 44 s, 353 passed and 2 expected failures
+     - 208 s
+     - not timed
 
 In the run on two cores at ``9323ffd``, lint took about 1 minute, the
 structural check and the mutants about 8 minutes together and the coverage
 report less than a minute. In the run on two cores at ``c861e0f`` the mutants
 took 701 s for 48 rows on 2 jobs. The two-core runs used two cores of the
 8-core machine under ``taskset``, the second and third while the other six
-cores were idle. In the runs at ``208185f`` and ``66105ec`` the mutants gave 42
+cores were idle. In the runs at ``208185f``, ``66105ec`` and ``b9f375a`` the mutants gave 42
 killed, 2 waived and 4 proved, and the coverage report 96.5% of lines, 96.8%
 of branches and all 77 cover points. The two expected failures are the
 accuracy points of interference rejection listed in the README's known
