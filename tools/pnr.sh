@@ -92,15 +92,6 @@ if ! sed -n "/^module $unit(/,/);/p" "$eq_dir/in/ref.v" | grep -qw clk; then
   clock_list="[]"
 fi
 
-# the units of PNR_EQ_FROM_RESET are proved from the reset on, which claims
-# less than a proof from any start: on the QR engine the search finds no
-# relation between the registers without it
-reset_line=""
-if [[ " ${PNR_EQ_FROM_RESET:-} " == *" $unit "* ]]; then
-  reset_line="reset: {rst_n: 0}
-reset_cycles: 1"
-fi
-
 cat > "$eq_dir/job.yaml" <<EOF
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -118,8 +109,12 @@ budget_wall_s: 3600
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 EOF
-if [ -n "$reset_line" ]; then
-  echo "$reset_line" >> "$eq_dir/job.yaml"
+
+# the units of PNR_EQ_FROM_RESET are proved from the reset on, which claims
+# less than a proof from any start: without it the search found no relation
+# between the QR engine's registers
+if [[ " ${PNR_EQ_FROM_RESET:-} " == *" $unit "* ]]; then
+  printf 'reset: {rst_n: 0}\nreset_cycles: 1\n' >> "$eq_dir/job.yaml"
 fi
 
 eq_status=5
