@@ -769,7 +769,8 @@ the buffers, resizing and rebuilt logic of the layout. The QR engine is the
 exception: its proof starts with ``rst_n`` held low for one cycle, because a
 proof without the reset gave no answer on an earlier layout of the engine
 (``tools/README.rst``). On the layout of ``162653f`` the proof from the
-reset gave no answer as well (see Open timing misses). It therefore claims equality only from the reset on, which is the
+reset gave no answer as well (see Open timing misses). A completed proof
+from the reset would claim equality only from the reset on, which is the
 state every use of the engine starts from.
 
 The hook ``syn/layout_report.tcl`` writes ``6_layout_check.rpt``:
